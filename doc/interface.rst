@@ -382,9 +382,10 @@ a section               previous beat (zero fill, counted as short), and the
                         marked beat starts the next section
 TLAST missing           The section closes after prb_count PRBs; further
                         beats are discarded up to TLAST or the next marked
-                        beat; counted once as long
-Unmarked beat where     Discarded; counted once for every such beat
-a section should start
+                        beat; counted once as long, also when the next beat
+                        is a marked beat
+Unmarked beat where     Discarded; counted once for every such beat,
+a section should start  including the beats discarded after a reset
 Samples before their    A marked beat waits with TREADY low until a
 descriptor              descriptor is queued
 ======================  =====================================================
