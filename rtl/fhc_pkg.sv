@@ -66,8 +66,8 @@ package fhc_pkg;
 
   // Encoder outputs follow the exponent unit's beat by ENC_LATENCY cycles,
   // and the check result follows the encoders' beat B by CHECK_LATENCY.
-  localparam int unsigned ENC_LATENCY   = 2;
-  localparam int unsigned CHECK_LATENCY = 8;
+  localparam int unsigned ENC_LATENCY   = 3;
+  localparam int unsigned CHECK_LATENCY = 9;
 
   // ===========================================================================
   // Configuration
