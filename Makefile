@@ -1,0 +1,49 @@
+# =============================================================================
+# Makefile : lint, test and elaboration targets
+# =============================================================================
+
+TOP      := fhc_top
+RTL_LIST := rtl/fhc.f
+JOBS     ?= $(shell nproc)
+SUITES   ?=
+
+include tools/tools.mk
+
+export SIM_COCOTB_HOOK
+
+.PHONY: all lint test test-model test-sim elab versions clean
+
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_LIST)
+	slang --top $(TOP) -f $(RTL_LIST)
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: test-model test-sim
+
+test-model:
+	python3 -m pytest -q -p no:cacheprovider dv/model
+
+test-sim:
+	python3 dv/run_tests.py --jobs $(JOBS) $(SUITES)
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+elab:
+	$(ELAB_CMD)
+
+versions:
+	$(TOOL_VERSIONS)
+
+clean:
+	rm -rf build

@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : cocotb suite runner for both simulators
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SUITES = ROOT / "dv" / "tests"
+SEED = 20261220
+KNOWN = ROOT / "dv" / "known_failures.txt"
+
+
+# =============================================================================
+# Suite discovery
+# =============================================================================
+
+def load_suites(selected):
+    suites = []
+    for path in sorted(SUITES.glob("**/suite.json")):
+        name = str(path.parent.relative_to(SUITES))
+        if selected and not any(name == s or name.startswith(s + "/") for s in selected):
+            continue
+        spec = json.loads(path.read_text())
+        spec["name"] = name
+        spec["dir"] = path.parent
+        suites.append(spec)
+    return suites
+
+
+def expand_sources(entries):
+    files = []
+    for entry in entries:
+        path = ROOT / entry
+        if path.suffix == ".f":
+            for line in path.read_text().splitlines():
+                line = line.split("//")[0].strip()
+                if line:
+                    files.append(str((path.parent / line).resolve()))
+        else:
+            files.append(str(path))
+    return files
+
+
+# =============================================================================
+# Result parsing
+# =============================================================================
+
+def load_known():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line:
+                suite, sim, module, test = line.split()[:4]
+                known[(suite, sim, module, test)] = True
+    return known
+
+
+def read_results(xml_path):
+    if not xml_path.exists():
+        return None
+    passed = failed = 0
+    names = []
+    for case in ElementTree.parse(xml_path).getroot().iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            names.append(case.get("name"))
+        elif case.find("skipped") is None:
+            passed += 1
+    return passed, failed, names
+
+
+# =============================================================================
+# Simulators
+# =============================================================================
+
+def environment(suite):
+    env = dict(os.environ)
+    paths = [str(ROOT / "dv"), str(suite["dir"])]
+    if env.get("PYTHONPATH"):
+        paths.append(env["PYTHONPATH"])
+    env["PYTHONPATH"] = os.pathsep.join(paths)
+    env["COCOTB_RANDOM_SEED"] = str(SEED)
+    return env
+
+
+def run_team_sim(suite, module, build, log):
+    # The simulator's own command line lives in the tools hook.
+    hook = os.environ.get("SIM_COCOTB_HOOK")
+    if not hook:
+        raise RuntimeError("SIM_COCOTB_HOOK is not set")
+    work = build / module
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    filelist = work / "sources.f"
+    filelist.write_text("\n".join(expand_sources(suite["sources"])) + "\n")
+    command = [hook, str(work), suite["toplevel"], str(filelist), module, str(SEED)]
+    result = subprocess.run(command, cwd=work, env=environment(suite),
+                            stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode, work / "results.xml"
+
+
+def run_verilator(suite, module, build, log, built):
+    from cocotb_tools.runner import get_runner
+    runner = get_runner("verilator")
+    build_dir = build / "verilator"
+    if not built:
+        args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                "--x-assign", "unique", "--x-initial", "unique",
+                "-O2", "-j", "2"]
+        if os.environ.get("FHC_COVERAGE"):
+            args += ["--coverage-line", "--coverage-user"]
+        runner.build(sources=expand_sources(suite["sources"]),
+                     hdl_toplevel=suite["toplevel"], build_dir=str(build_dir),
+                     build_args=args, always=True)
+    test_dir = build / ("verilator_" + module)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    os.environ.update({k: v for k, v in environment(suite).items()
+                       if k in ("PYTHONPATH", "COCOTB_RANDOM_SEED")})
+    xml = test_dir / "results.xml"
+    if xml.exists():
+        xml.unlink()
+    code = 0
+    try:
+        runner.test(hdl_toplevel=suite["toplevel"], test_module=module,
+                    build_dir=str(build_dir), test_dir=str(test_dir),
+                    results_xml=str(xml),
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"])
+    except Exception as error:  # a failed run is read back from the results file
+        print(f"runner: {error}", file=log, flush=True)
+        code = 1
+    return code, xml
+
+
+def run_suite_sim(suite, sim, out_root):
+    build = out_root / suite["name"].replace("/", "_") / sim
+    build.mkdir(parents=True, exist_ok=True)
+    log_path = build / "run.log"
+    lines = []
+    with open(log_path, "w") as log:
+        # Child processes write to fds 1 and 2, so point those at the log.
+        saved = os.dup(1), os.dup(2)
+        sys.stdout.flush()
+        sys.stderr.flush()
+        os.dup2(log.fileno(), 1)
+        os.dup2(log.fileno(), 2)
+        try:
+            total_pass, total_fail = run_modules(suite, sim, build, log, lines)
+        finally:
+            sys.stdout.flush()
+            sys.stderr.flush()
+            os.dup2(saved[0], 1)
+            os.dup2(saved[1], 2)
+    lines.append(f"     log {log_path}")
+    return total_pass, total_fail, lines
+
+
+def run_modules(suite, sim, build, log, lines):
+    total_pass = total_fail = 0
+    built = False
+    for module in suite["modules"]:
+        try:
+            if sim == "sim":
+                code, xml = run_team_sim(suite, module, build, log)
+            else:
+                code, xml = run_verilator(suite, module, build, log, built)
+                built = True
+        except Exception as error:
+            print(f"runner: {error}", file=log)
+            code, xml = 1, build / "missing.xml"
+        result = read_results(xml)
+        if result is None:
+            lines.append(f"FAIL {suite['name']} {sim} {module}: no results (exit {code})")
+            total_fail += 1
+            continue
+        passed, failed, names = result
+        known = load_known()
+        expected = [n for n in names if (suite["name"], sim, module, n) in known]
+        if expected:
+            lines.append(f"known {suite['name']} {sim} {module}: {', '.join(expected)}")
+            names = [n for n in names if n not in expected]
+            failed -= len(expected)
+            if code != 0 and not names:
+                code = 0
+        if passed + failed + len(expected) == 0:
+            lines.append(f"FAIL {suite['name']} {sim} {module}: no test ran")
+            total_fail += 1
+            continue
+        if code != 0 and failed == 0:
+            lines.append(f"FAIL {suite['name']} {sim} {module}: exit {code} "
+                         "(assertion or simulator error)")
+            failed = 1
+        elif failed:
+            lines.append(f"FAIL {suite['name']} {sim} {module}: {', '.join(names)}")
+        else:
+            lines.append(f"ok   {suite['name']} {sim} {module}: {passed} passed")
+        total_pass += passed
+        total_fail += failed
+    return total_pass, total_fail
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suites", nargs="*", help="suite names, default all")
+    parser.add_argument("--sims", default="sim,verilator")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--out", default=str(ROOT / "build" / "tests"))
+    options = parser.parse_args()
+
+    suites = load_suites(options.suites)
+    if not suites:
+        print("no suite found")
+        print("0 passed, 1 failed")
+        return 1
+    wanted = options.sims.split(",")
+    jobs = [(s, sim) for s in suites for sim in s.get("sims", ["sim"]) if sim in wanted]
+    out_root = pathlib.Path(options.out)
+    total_pass = total_fail = 0
+    with concurrent.futures.ProcessPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_suite_sim, s, sim, out_root) for s, sim in jobs]
+        for future in futures:
+            passed, failed, lines = future.result()
+            total_pass += passed
+            total_fail += failed
+            print("\n".join(lines), flush=True)
+    if total_pass + total_fail == 0:
+        total_fail = 1
+    print(f"{total_pass} passed, {total_fail} failed")
+    return 1 if total_fail else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
