@@ -1,0 +1,139 @@
+=====================================
+Reuss-FHC Design Review Findings
+=====================================
+
+1 Scope
+=======
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it
+and reported faults they could show. A second reading of the plan found
+two more cases. Each row below gives the failing case, its severity, the
+fix now in the specification or the reason for none, and the test or run
+that covers it. Test names refer to the cocotb suites under ``dv/tests``.
+
+2 Findings
+==========
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A PRB header waits in the packer until 32 bytes gather. Back-to-back
+       4-byte QPSK records wait 14 cycles, records every 4 cycles wait 28,
+       and a source pause in mid-section leaves the header waiting without
+       bound, over the 48-cycle limit.
+     - High
+     - Age-based flush: once the oldest header in the packer has waited
+       the flush timeout (reset value 8), the bytes go out as a partial
+       beat. A flush beat needs a FIFO entry beyond all reservations.
+     - ``top/test_modcomp.py``: QPSK latency back to back, at one PRB per
+       4 cycles and with a 30-cycle pause
+   * - DR-2
+     - An exponent from the one's-complement leading-zero count is not the
+       smallest that fits: 12 components at -257 and 12 at +2 give e = 2 at
+       W = 8, but e = 1 fits. With mask {BFP 8, BFP 9} and B = 15 the
+       design and a model of the definition choose different candidates.
+     - High
+     - Exponent defined as the smallest e at which every component rounds
+       into range, from max and min trees with a carry check on the max and
+       a borrow check on the min.
+     - ``top/test_framing.py`` negative-peak case; ``unit/prb_exponent``
+       random peaks near powers of two
+   * - DR-3
+     - Framing faults misalign descriptors and sections for good: a missing
+       TLAST discards the next section, a count-0 descriptor eats the next
+       section, and a master resuming mid-section after a reset joins the
+       tail to the next descriptor.
+     - High
+     - First-beat mark in TUSER bit 0, count-0 descriptors dropped at the
+       queue head, a mark ends any discard and closes an open section,
+       discard until a mark after reset.
+     - ``top/test_framing.py``: every framing error mid-traffic, reset and
+       resume mid-section
+   * - DR-4
+     - A reset cuts the egress packet without TLAST, and a receiver that
+       was not reset merges it with the next packet.
+     - Medium
+     - None in the design. The reset is the ARESETn of all four interfaces,
+       so the egress slave is reset too; the specification says that data
+       in flight is discarded.
+     - ``top/test_framing.py``: reset in mid-section under 25% backpressure
+       with the egress monitor reset alongside
+   * - DR-5
+     - The modulation step never reaches the wire, so two 16-QAM sections
+       of one stream with h = 2048 and h = 1500 give identical bytes.
+     - Medium
+     - The section header grows to 6 bytes and carries the step.
+     - ``top/test_modcomp.py``: two steps decoded from the egress bytes
+       alone
+   * - DR-6
+     - Reserving 3 beats per PRB caps the PRBs in flight at about 19, so a
+       pipeline longer than about 38 cycles throttles admission.
+     - Medium
+     - Reservation by place in the section: 1, 2 or 3 beats, 2 for a
+       one-PRB section, at most 2P + 1 in all.
+     - ``top/test_framing.py`` one-PRB passthrough sections and
+       ``top/test_traffic.py`` full load: ready never drops, one PRB every
+       two cycles
+   * - DR-7
+     - A fallback PRB would increment two counters through one shared
+       increment path, so one count is lost.
+     - Medium
+     - Five disjoint categories, one increment per PRB.
+     - Statistics compared with the model after mixed traffic
+   * - DR-8
+     - The candidate payload delay line is about 8,900 bits, over the
+       4,096-bit limit for one flip-flop array.
+     - Medium
+     - Pipeline registers beside the check pipeline.
+     - Synthesis report: no memory array over 4,096 bits outside macros
+   * - DR-9
+     - Idle reads 1 while descriptors wait in the queue, so "clear enable,
+       wait for idle, reset" loses them.
+     - Low
+     - Idle includes the descriptor queue and both skid buffers.
+     - Register test: idle stays low while a descriptor is queued
+
+3 Second reading
+================
+
+The cases found by a second reading of the plan are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SR-1
+     - One lost first-beat mark puts every later section on the wrong
+       descriptor: with D1, D2 and D3 queued and S1 unmarked, S2 joins D1
+       and so on, with matching counts and no error. A reset with
+       descriptors queued does the same once the masters resume.
+     - High
+     - A 4-bit section tag on the descriptor and on the marked beat. Equal
+       tags pair; a descriptor behind the section is dropped and counted,
+       a section behind the descriptor is discarded and counted.
+     - ``top/test_framing.py``: missing mark with three queued
+       descriptors, reset with queued descriptors
+   * - SR-2
+     - Idle can read 1 while a section is open and its packet unfinished,
+       when the source pauses after a flush. Software that waits for idle
+       and resets loses the rest of the section.
+     - Medium
+     - Idle also requires that no section is open (including zero fill
+       and discard) and that the packer, its output buffer, the FIFO and
+       the output register are empty.
+     - Register test: idle stays low during a source pause in mid-section
