@@ -207,7 +207,8 @@ The magnitude a code stands for is
 * g = 1 to 7: v = (2^M + f) * q * 2^(g-1)
 
 so segment 0 and segment 1 share the step q and each higher segment doubles
-it. Encoding takes a = |y| (0 to 32768) and the sign bit (1 when y < 0):
+it. Encoding takes a = |y| (0 to 32768) and the sign bit, which is 1 for
+every y < 0, including values whose magnitude rounds to zero:
 
 1. If a < 2^M * q (that is 256), g = 0 and f = RNE(a / q). A result of 2^M
    carries into g = 1, f = 0.
@@ -373,7 +374,9 @@ Count 0                 Descriptor dropped at the queue head without taking a
 Invalid otherwise       Paired with its section as usual; the section's beats
                         are discarded up to TLAST or the next marked beat;
                         counted as invalid
-Stream disabled         As invalid, counted as disabled
+Stream disabled         As invalid, counted as disabled. A descriptor that
+                        is invalid and names a disabled stream counts only
+                        as invalid
 TLAST early             The rest of the section is filled with zero
                         components, so the packet holds prb_count PRBs;
                         counted as short. This includes TLAST on beat A
