@@ -111,6 +111,11 @@ def run_team_sim(suite, module, build, log):
 
 def run_verilator(suite, module, build, log, built):
     from cocotb_tools.runner import get_runner
+    # The runner hands sys.path, not PYTHONPATH, to the simulated Python.
+    for path in (str(suite["dir"]), str(ROOT / "dv")):
+        if path in sys.path:
+            sys.path.remove(path)
+        sys.path.insert(0, path)
     runner = get_runner("verilator")
     build_dir = build / "verilator"
     if not built:
@@ -229,7 +234,7 @@ def main():
     jobs = [(s, sim) for s in suites for sim in s.get("sims", ["sim"]) if sim in wanted]
     out_root = pathlib.Path(options.out)
     total_pass = total_fail = 0
-    with concurrent.futures.ProcessPoolExecutor(max_workers=options.jobs) as pool:
+    with concurrent.futures.ProcessPoolExecutor(max_workers=options.jobs, max_tasks_per_child=1) as pool:
         futures = [pool.submit(run_suite_sim, s, sim, out_root) for s, sim in jobs]
         for future in futures:
             passed, failed, lines = future.result()
