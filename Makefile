@@ -20,7 +20,7 @@ all: lint test elab
 # =============================================================================
 
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST)
 	slang --top $(TOP) -f $(RTL_LIST)
 
 # =============================================================================
