@@ -1,0 +1,75 @@
+// =============================================================================
+// fhc_ram_1r1w.sv : one-read one-write RAM with registered read
+// =============================================================================
+
+module fhc_ram_1r1w
+  import fhc_pkg::*;
+#(
+    parameter fhc_cfg_t    CFG    = FHC_CFG_DEFAULT,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic [ WIDTH-1:0] wr_data,
+
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // ===========================================================================
+  // Behavioural model
+  // ===========================================================================
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+  // Read data holds while rd_en is low
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Checks start at the first reset, because a simulator may clock the
+  // random start state before it.
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  a_wr_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) wr_en |-> 32'(wr_addr) < DEPTH)
+  else $error("RAM write address out of range");
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_en |-> 32'(rd_addr) < DEPTH)
+  else $error("RAM read address out of range");
+
+  a_rd_wr_collide :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !(rd_en && wr_en && rd_addr == wr_addr))
+  else $error("RAM read and write of one address in one cycle");
+`endif
+
+endmodule
