@@ -44,7 +44,7 @@ def expand_sources(entries):
             for line in path.read_text().splitlines():
                 line = line.split("//")[0].strip()
                 if line:
-                    files.append(str((path.parent / line).resolve()))
+                    files.append(str((ROOT / line).resolve()))
         else:
             files.append(str(path))
     return files

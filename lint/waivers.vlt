@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*fhc_pkg.sv"
 // like a mixed synchronous and asynchronous net. Only the assertions read it
 // without an edge.
 lint_off -rule SYNCASYNCNET
+
+// Every module takes the one configuration struct so that it can be
+// specialised alike, but leaf lanes and cores do not read it.
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'CFG'*"
