@@ -399,8 +399,10 @@ module fhc_inline_check
     res_valid && !res.ctx.beat.sec.mask[CAND_MOD] |-> !res.pass[CAND_MOD])
   else $error("modulation passed with mask bit 0 clear");
 
+  // The sum pipeline has no reset, so only PRB sums that reach a result count
   a_sig_no_over :
-  assert property (@(posedge clk) disable iff (!rst_n) !sig_energy_over)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid |-> !$past(sig_energy_over, COMPARE_STAGES))
   else $error("signal energy flagged out of bound");
 `endif
 
