@@ -109,16 +109,17 @@ def run_team_sim(suite, module, build, log):
     return result.returncode, work / "results.xml"
 
 
-def run_verilator(suite, module, build, log, built):
+def run_verilator(suite, module, build, log, runners):
     from cocotb_tools.runner import get_runner
     # The runner hands sys.path, not PYTHONPATH, to the simulated Python.
     for path in (str(suite["dir"]), str(ROOT / "dv")):
         if path in sys.path:
             sys.path.remove(path)
         sys.path.insert(0, path)
-    runner = get_runner("verilator")
     build_dir = build / "verilator"
-    if not built:
+    runner = runners.get("verilator")
+    if runner is None:
+        runner = get_runner("verilator")
         args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "--x-assign", "unique", "--x-initial", "unique",
                 "-O2", "-j", "2"]
@@ -127,6 +128,7 @@ def run_verilator(suite, module, build, log, built):
         runner.build(sources=expand_sources(suite["sources"]),
                      hdl_toplevel=suite["toplevel"], build_dir=str(build_dir),
                      build_args=args, always=True)
+        runners["verilator"] = runner
     test_dir = build / ("verilator_" + module)
     test_dir.mkdir(parents=True, exist_ok=True)
     os.environ.update({k: v for k, v in environment(suite).items()
@@ -171,14 +173,13 @@ def run_suite_sim(suite, sim, out_root):
 
 def run_modules(suite, sim, build, log, lines):
     total_pass = total_fail = 0
-    built = False
+    runners = {}
     for module in suite["modules"]:
         try:
             if sim == "sim":
                 code, xml = run_team_sim(suite, module, build, log)
             else:
-                code, xml = run_verilator(suite, module, build, log, built)
-                built = True
+                code, xml = run_verilator(suite, module, build, log, runners)
         except Exception as error:
             print(f"runner: {error}", file=log)
             code, xml = 1, build / "missing.xml"
