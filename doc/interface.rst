@@ -352,9 +352,15 @@ pairs it with the descriptor at the head of the descriptor queue (Section
 moment and hold for the whole section. A register write during a section
 therefore takes effect at the next section of that stream.
 
-When CTRL.ENABLE is clear, no new section starts: a marked beat is held with
-s_axis_iq_tready low until the enable is set again. A section in progress
-completes. Beats that are not part of a section are still discarded.
+When CTRL.ENABLE is clear, no new section starts: a marked beat waits until
+the enable is set again. A section in progress completes. Beats that are not
+part of a section are still discarded.
+
+A marked beat that waits, for the enable or for its descriptor, may be
+accepted into the ingress input buffer together with at most one beat after
+it. s_axis_iq_tready is then low until the section starts, and no beat of
+the waiting section is processed before that. STATUS.IDLE reads 0 while a
+beat waits in the buffer.
 
 6 Error handling
 ================
@@ -389,8 +395,8 @@ TLAST missing           The section closes after prb_count PRBs; further
                         is a marked beat
 Unmarked beat where     Discarded; counted once for every such beat,
 a section should start  including the beats discarded after a reset
-Samples before their    A marked beat waits with TREADY low until a
-descriptor              descriptor is queued
+Samples before their    A marked beat waits until a descriptor is queued
+descriptor              (Section 5.4)
 ======================  =====================================================
 
 6.2 Section tags
@@ -414,7 +420,12 @@ d             Outcome
 
 Count-0 descriptors are dropped before this comparison. As a result a lost
 marked beat or a reset that discards queued descriptors loses only the
-sections concerned; all later sections meet their own descriptors.
+sections concerned; all later sections meet their own descriptors. This
+holds while the descriptor source runs at most 8 sections ahead of the
+sample source and at most 7 consecutive sections are lost. The ingress can
+accept up to 10 descriptors ahead of their samples (8 queued and 2 in the
+input buffer), so a source that uses all of them can lose more sections
+after a reset than those whose descriptors were discarded.
 
 6.3 Reset
 ---------
