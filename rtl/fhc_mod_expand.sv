@@ -25,14 +25,15 @@ module fhc_mod_expand
   localparam int unsigned QAM_MAX = 5;
 
   // ===========================================================================
-  // Stage 1: constellation level times step
+  // Stage 1: constellation level
   // ===========================================================================
 
   // Only the low k bits of the index reach the wire, so the rest are dropped
   logic        [MOD_IDX_W-1:0] field;
   logic        [MOD_IDX_W-1:0] field_mask;
   logic signed [  LEVEL_W-1:0] level;
-  logic signed [PRODUCT_W-1:0] product_q;
+  logic signed [  LEVEL_W-1:0] level_q;
+  logic        [   STEP_W-1:0] step_q;
   logic                        qam_ok;
 
   assign qam_ok     = (qam_bits != '0) && (qam_bits <= QAM_W'(QAM_MAX));
@@ -41,15 +42,20 @@ module fhc_mod_expand
   assign level      = $signed({1'b0, field, 1'b1}) - $signed({2'b0, field_mask}) - LEVEL_W'(1);
 
   always_ff @(posedge clk) begin
-    product_q <= PRODUCT_W'(level) * $signed({1'b0, step});
+    level_q <= level;
+    step_q  <= step;
   end
 
   // ===========================================================================
-  // Stage 2: compare with the component
+  // Stage 2: times step, compare with the component
   // ===========================================================================
 
+  logic signed [PRODUCT_W-1:0] product;
+
+  assign product = PRODUCT_W'(level_q) * $signed({1'b0, step_q});
+
   always_ff @(posedge clk) begin
-    exact <= product_q == PRODUCT_W'(comp_d1);
+    exact <= product == PRODUCT_W'(comp_d1);
   end
 
   // ===========================================================================

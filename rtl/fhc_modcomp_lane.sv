@@ -29,42 +29,52 @@ module fhc_modcomp_lane
   localparam int unsigned QAM_MAX = MOD_IDX_W;
 
   localparam int unsigned KEPT_W = QUOTIENT_W + 1;
+  localparam int unsigned RECIP_SPLIT = 9;
+  localparam int unsigned PARTIAL_W = COMP_W + RECIP_SPLIT + 1;
 
   // ===========================================================================
-  // Stage 1: multiply by the reciprocal
+  // Stage 1: partial products with the reciprocal
+  // ===========================================================================
+
+  // The multiply is split in two halves of the reciprocal, summed in stage 2,
+  // because one 16x17 multiply behind the reciprocal's fan-out misses the clock.
+  logic signed [PARTIAL_W-1:0] partial_low;
+  logic signed [PARTIAL_W-1:0] partial_high;
+  logic signed [PARTIAL_W-1:0] partial_low_s1;
+  logic signed [PARTIAL_W-1:0] partial_high_s1;
+  logic signed [   COMP_W-1:0] comp_s1;
+  logic        [   STEP_W-1:0] step_s1;
+  logic        [    QAM_W-1:0] qam_s1;
+
+  assign partial_low  = comp * $signed({1'b0, recip[RECIP_SPLIT-1:0]});
+  assign partial_high = comp * $signed({1'b0, recip[RECIP_W-1:RECIP_SPLIT]});
+
+  always_ff @(posedge clk) begin
+    partial_low_s1  <= partial_low;
+    partial_high_s1 <= partial_high;
+    comp_s1         <= comp;
+    step_s1         <= step;
+    qam_s1          <= qam_bits;
+  end
+
+  // ===========================================================================
+  // Stage 2: sum, round, range, index
   // ===========================================================================
 
   logic signed [       PRODUCT_W-1:0] product;
   logic signed [          KEPT_W-1:0] kept;
   logic        [PRODUCT_W-KEPT_W-1:0] unused_fraction;
+  logic signed [      QUOTIENT_W-1:0] quotient;
+  logic                               qam_ok;
+  logic                               in_range;
+  logic        [       MOD_IDX_W-1:0] level_index;
 
-  assign product                 = comp * $signed({1'b0, recip});
+  assign product = (PRODUCT_W'(partial_high_s1) <<< RECIP_SPLIT) + PRODUCT_W'(partial_low_s1);
   assign {kept, unused_fraction} = product;
 
-  logic signed [KEPT_W-1:0] kept_s1;
-  logic signed [COMP_W-1:0] comp_s1;
-  logic        [STEP_W-1:0] step_s1;
-  logic        [ QAM_W-1:0] qam_s1;
-
-  always_ff @(posedge clk) begin
-    kept_s1 <= kept;
-    comp_s1 <= comp;
-    step_s1 <= step;
-    qam_s1  <= qam_bits;
-  end
-
-  // ===========================================================================
-  // Stage 2: round, range, index
-  // ===========================================================================
-
-  logic signed [QUOTIENT_W-1:0] quotient;
-  logic                         qam_ok;
-  logic                         in_range;
-  logic        [ MOD_IDX_W-1:0] level_index;
-
   // Adding one half before the shift is the same as adding the bit below it
-  assign quotient = kept_s1[KEPT_W-1:1] + QUOTIENT_W'(kept_s1[0]);
-  assign qam_ok   = qam_s1 >= QAM_W'(QAM_MIN) && qam_s1 <= QAM_W'(QAM_MAX);
+  assign quotient = kept[KEPT_W-1:1] + QUOTIENT_W'(kept[0]);
+  assign qam_ok = qam_s1 >= QAM_W'(QAM_MIN) && qam_s1 <= QAM_W'(QAM_MAX);
 
   // An odd quotient within 2^k - 1 is exactly one that fits k + 1 signed bits
   always_comb begin
