@@ -12,3 +12,20 @@ ELAB_CMD         = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_
 
 # Tool versions, for the record
 TOOL_VERSIONS    = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+# The RAM wrapper maps the egress FIFO to register-file macros, so no memory
+# over 4,096 bits may stay in flip-flops.
+SYNTH_MEMORY_BITS ?= 4096
+SYNTH_THREADS     ?= $(JOBS)
+SYNTH_DEFINES     ?= FHC_RAM_MACROS
+
+SYNTH_CMD          = mkdir -p $(SYNTH_DIR) && \
+                     TMPDIR=/tmp gatesyn $(TOOLS_DIR)/synth.tcl $(TOP) $(RTL_LIST) $(SDC) \
+                       $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_MEMORY_BITS) $(SYNTH_DEFINES) \
+                       > $(SYNTH_DIR)/synth.log 2>&1 || \
+                     { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+SYNTH_REPORT_CMD   = python3 $(TOOLS_DIR)/synth_report.py $(SYNTH_DIR)
