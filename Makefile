@@ -1,17 +1,20 @@
 # =============================================================================
-# Makefile : lint, test and elaboration targets
+# Makefile : lint, test, elaboration and synthesis targets
 # =============================================================================
 
 TOP      := fhc_top
 RTL_LIST := rtl/fhc.f
+SDC      := syn/fhc_top.sdc
 JOBS     ?= $(shell nproc)
 SUITES   ?=
+
+SYNTH_DIR ?= build/synth
 
 include tools/tools.mk
 
 export SIM_COCOTB_HOOK
 
-.PHONY: all lint test test-model test-sim elab versions clean
+.PHONY: all lint test test-model test-sim elab synth versions clean
 
 all: lint test elab
 
@@ -41,6 +44,14 @@ test-sim:
 
 elab:
 	$(ELAB_CMD)
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+synth:
+	$(SYNTH_CMD)
+	$(SYNTH_REPORT_CMD)
 
 versions:
 	$(TOOL_VERSIONS)

@@ -22,6 +22,39 @@ module fhc_ram_1r1w
     output logic [ WIDTH-1:0] rd_data
 );
 
+`ifdef FHC_RAM_MACROS
+
+  // ===========================================================================
+  // Register-file macros
+  // ===========================================================================
+
+  localparam int unsigned MACRO_DEPTH = 64;
+  localparam int unsigned MACRO_WIDTH = 64;
+  localparam int unsigned COLUMNS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned PADDED_W    = COLUMNS * MACRO_WIDTH;
+
+  logic [PADDED_W-1:0] wr_padded;
+  logic [PADDED_W-1:0] rd_padded;
+
+  assign wr_padded = PADDED_W'(wr_data);
+  assign rd_data   = rd_padded[WIDTH-1:0];
+
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (rd_en),
+        .raddr_in (rd_addr),
+        .rdata_out(rd_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+        .wclk     (clk),
+        .wen_in   (wr_en),
+        .waddr_in (wr_addr),
+        .wdata_in (wr_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+        .wmask_in ({MACRO_WIDTH{1'b1}})
+    );
+  end
+
+`else
+
   // ===========================================================================
   // Behavioural model
   // ===========================================================================
@@ -40,6 +73,8 @@ module fhc_ram_1r1w
       rd_data <= mem[rd_addr];
     end
   end
+
+`endif
 
   // ===========================================================================
   // Assertions
@@ -65,6 +100,13 @@ module fhc_ram_1r1w
   a_rd_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("RAM read address out of range");
+
+`ifdef FHC_RAM_MACROS
+  initial begin
+    assert (DEPTH == 64)
+    else $fatal(1, "register-file macros hold exactly 64 words");
+  end
+`endif
 
   a_rd_wr_collide :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
