@@ -22,9 +22,14 @@ all: lint test elab
 # Lint
 # =============================================================================
 
+MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv
+
+# Both shipped builds: behavioural RAM and register-file macros
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt $(MACRO_BUILD) -f $(RTL_LIST)
 	slang --top $(TOP) -f $(RTL_LIST)
+	slang --top $(TOP) $(MACRO_BUILD) -f $(RTL_LIST)
 
 # =============================================================================
 # Tests

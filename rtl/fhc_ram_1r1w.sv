@@ -33,8 +33,11 @@ module fhc_ram_1r1w
   localparam int unsigned COLUMNS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PADDED_W    = COLUMNS * MACRO_WIDTH;
 
+  // The last column's padding bits are written as zero and never read
   logic [PADDED_W-1:0] wr_padded;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PADDED_W-1:0] rd_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_padded = PADDED_W'(wr_data);
   assign rd_data   = rd_padded[WIDTH-1:0];
@@ -103,7 +106,7 @@ module fhc_ram_1r1w
 
 `ifdef FHC_RAM_MACROS
   initial begin
-    assert (DEPTH == 64)
+    assert (DEPTH == MACRO_DEPTH)
     else $fatal(1, "register-file macros hold exactly 64 words");
   end
 `endif
