@@ -35,8 +35,8 @@ The findings of the first review are listed below.
      - Age-based flush: once the oldest header in the packer has waited
        the flush timeout (reset value 8), the bytes go out as a partial
        beat. A flush beat needs a FIFO entry beyond all reservations.
-     - ``top/test_modcomp.py``: QPSK latency back to back, at one PRB per
-       4 cycles and with a 30-cycle pause
+     - ``top/test_modcomp.py``: ``test_latency_qpsk_back_to_back``,
+       ``test_latency_qpsk_sparse``, ``test_latency_source_pause``
    * - DR-2
      - An exponent from the one's-complement leading-zero count is not the
        smallest that fits: 12 components at -257 and 12 at +2 give e = 2 at
@@ -46,8 +46,8 @@ The findings of the first review are listed below.
      - Exponent defined as the smallest e at which every component rounds
        into range, from max and min trees with a carry check on the max and
        a borrow check on the min.
-     - ``top/test_framing.py`` negative-peak case; ``unit/prb_exponent``
-       random peaks near powers of two
+     - ``top/test_framing.py``: ``test_negative_peak_bfp``;
+       ``unit/prb_exponent`` random peaks near powers of two
    * - DR-3
      - Framing faults misalign descriptors and sections for good: a missing
        TLAST discards the next section, a count-0 descriptor eats the next
@@ -57,8 +57,9 @@ The findings of the first review are listed below.
      - First-beat mark in TUSER bit 0, count-0 descriptors dropped at the
        queue head, a mark ends any discard and closes an open section,
        discard until a mark after reset.
-     - ``top/test_framing.py``: every framing error mid-traffic, reset and
-       resume mid-section
+     - ``top/test_framing.py``: one test per error case, such as
+       ``test_tlast_missing`` and ``test_count_zero``;
+       ``top_regs/test_idle_reset.py``: ``test_resume_after_reset``
    * - DR-4
      - A reset cuts the egress packet without TLAST, and a receiver that
        was not reset merges it with the next packet.
@@ -66,42 +67,42 @@ The findings of the first review are listed below.
      - None in the design. The reset is the ARESETn of all four interfaces,
        so the egress slave is reset too; the specification says that data
        in flight is discarded.
-     - ``top/test_framing.py``: reset in mid-section under 25% backpressure
-       with the egress monitor reset alongside
+     - ``top/test_framing.py``: ``test_reset_mid_section``;
+       ``top_regs/test_idle_reset.py``: ``test_reset_mid_traffic``
    * - DR-5
      - The modulation step never reaches the wire, so two 16-QAM sections
        of one stream with h = 2048 and h = 1500 give identical bytes.
      - Medium
      - The section header grows to 6 bytes and carries the step.
-     - ``top/test_modcomp.py``: two steps decoded from the egress bytes
-       alone
+     - ``top/test_modcomp.py``: ``test_two_steps_decode``
    * - DR-6
      - Reserving 3 beats per PRB caps the PRBs in flight at about 19, so a
        pipeline longer than about 38 cycles throttles admission.
      - Medium
      - Reservation by place in the section: 1, 2 or 3 beats, 2 for a
        one-PRB section, at most 2P + 1 in all.
-     - ``top/test_framing.py`` one-PRB passthrough sections and
-       ``top/test_traffic.py`` full load: ready never drops, one PRB every
-       two cycles
+     - ``top/test_framing.py``: ``test_one_prb_passthrough_rate``;
+       ``top/test_traffic.py``: ``test_full_load``
    * - DR-7
      - A fallback PRB would increment two counters through one shared
        increment path, so one count is lost.
      - Medium
      - Five disjoint categories, one increment per PRB.
-     - Statistics compared with the model after mixed traffic
+     - ``top_regs/test_stats.py``: ``test_mixed_categories``
    * - DR-8
      - The candidate payload delay line is about 8,900 bits, over the
        4,096-bit limit for one flip-flop array.
      - Medium
      - Pipeline registers beside the check pipeline.
-     - Synthesis report: no memory array over 4,096 bits outside macros
+     - ``make synth``: the report lists no memory over 4,096 bits in
+       flip-flops
    * - DR-9
      - Idle reads 1 while descriptors wait in the queue, so "clear enable,
        wait for idle, reset" loses them.
      - Low
      - Idle includes the descriptor queue and both skid buffers.
-     - Register test: idle stays low while a descriptor is queued
+     - ``top_regs/test_idle_reset.py``:
+       ``test_idle_with_descriptor_queued``
 
 3 Second reading
 ================
@@ -126,8 +127,8 @@ The cases found by a second reading of the plan are listed below.
      - A 4-bit section tag on the descriptor and on the marked beat. Equal
        tags pair; a descriptor behind the section is dropped and counted,
        a section behind the descriptor is discarded and counted.
-     - ``top/test_framing.py``: missing mark with three queued
-       descriptors, reset with queued descriptors
+     - ``top/test_framing.py``: ``test_missing_first_mark``;
+       ``top_regs/test_idle_reset.py``: ``test_resume_after_reset``
    * - SR-2
      - Idle can read 1 while a section is open and its packet unfinished,
        when the source pauses after a flush. Software that waits for idle
@@ -136,4 +137,5 @@ The cases found by a second reading of the plan are listed below.
      - Idle also requires that no section is open (including zero fill
        and discard) and that the packer, its output buffer, the FIFO and
        the output register are empty.
-     - Register test: idle stays low during a source pause in mid-section
+     - ``top_regs/test_idle_reset.py``: ``test_idle_during_source_pause``,
+       ``test_software_reset_sequence``
