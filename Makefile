@@ -11,10 +11,11 @@ SUITES   ?=
 SYNTH_DIR ?= build/synth
 
 include tools/tools.mk
+include dv/cover/coverage.mk
 
 export SIM_COCOTB_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth versions clean
+.PHONY: all lint test test-model test-sim elab synth coverage versions clean
 
 all: lint test elab
 

@@ -32,8 +32,18 @@ def load_suites(selected):
         spec = json.loads(path.read_text())
         spec["name"] = name
         spec["dir"] = path.parent
+        add_bind_sources(spec)
         suites.append(spec)
     return suites
+
+
+# Coverage runs bind the cover points into the top level. FHC_BIND_SOURCES
+# lists the extra files, separated by spaces, for suites whose toplevel is
+# fhc_top only.
+def add_bind_sources(spec):
+    extra = os.environ.get("FHC_BIND_SOURCES", "").split()
+    if extra and spec.get("toplevel") == "fhc_top":
+        spec["sources"] = list(spec["sources"]) + extra
 
 
 def expand_sources(entries):
