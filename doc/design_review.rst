@@ -139,3 +139,45 @@ The cases found by a second reading of the plan are listed below.
        the output register are empty.
      - ``top_regs/test_idle_reset.py``: ``test_idle_during_source_pause``,
        ``test_software_reset_sequence``
+
+4 Findings during design
+========================
+
+The cases found while the design was built and integrated are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DD-1
+     - The ingress accepts up to 10 descriptors ahead of their samples
+       (8 queued and 2 in the input buffer). A reset that drops more than 8
+       of them puts the tag distance of the next section in the range
+       1 to 7, so its own descriptors are dropped as orphans.
+     - Low
+     - None in the design. The specification states that the tag rule
+       recovers while the descriptor source runs at most 8 sections ahead.
+     - ``top_regs/test_idle_reset.py``: ``test_resume_after_reset`` within
+       the window
+   * - DD-2
+     - With CTRL.ENABLE clear, the input skid buffer takes the waiting
+       marked beat and one more before TREADY drops, where the first
+       specification had TREADY low at once.
+     - Low
+     - The specification allows at most two waiting beats in the input
+       buffer, processes none of them before the section starts and keeps
+       STATUS.IDLE at 0 meanwhile.
+     - ``top_regs/test_stats.py``: ``test_global_enable_mid_section``
+   * - DD-3
+     - The first full synthesis missed the clock by 144.5 ps at the slow
+       corner, on the reciprocal multiply of the modulation compressor and
+       on the level times step multiply of the inline check.
+     - Medium
+     - The reciprocal multiply is split into two partial products summed in
+       the next stage, and the multiply by the step moved one stage later.
+     - ``make synth``: worst setup slack +102.8 ps before layout
