@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration and synthesis targets
+# Makefile : lint, test, elaboration, synthesis and layout targets
 # =============================================================================
 
 TOP      := fhc_top
@@ -9,13 +9,18 @@ JOBS     ?= $(shell nproc)
 SUITES   ?=
 
 SYNTH_DIR ?= build/synth
+PNR_DIR   ?= build/pnr
+PNR_UNITS ?= fhc_mulaw_enc fhc_bfp_bank fhc_modcomp fhc_regs fhc_ingress \
+             fhc_prb_exponent fhc_inline_check fhc_select_pack
 
 include tools/tools.mk
+include tools/pnr.mk
 include dv/cover/coverage.mk
+include dv/mutants/mutants.mk
 
 export SIM_COCOTB_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth coverage versions clean
+.PHONY: all lint test test-model test-sim elab synth pnr coverage versions clean
 
 all: lint test elab
 
@@ -58,6 +63,18 @@ elab:
 synth:
 	$(SYNTH_CMD)
 	$(SYNTH_REPORT_CMD)
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# Each unit is laid out as its own top (make -j2 pnr runs two at a time). A
+# unit that fails lets the others go on, and the report then fails on it.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PNR_REPORT_CMD)
+
+pnr-%:
+	-$(PNR_CMD)
 
 versions:
 	$(TOOL_VERSIONS)

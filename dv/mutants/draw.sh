@@ -50,6 +50,7 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 seed="reuss-fhc mutant draw"
+commit=$(git -C "$root" rev-parse --short HEAD 2>/dev/null || true)
 
 # =============================================================================
 # Candidate lines
@@ -174,12 +175,14 @@ shuf --random-source=<(yes "$seed") "$work/candidates.tsv" > "$work/shuffled.tsv
 # Pick and mutate
 # =============================================================================
 
-PYTHONDONTWRITEBYTECODE=1 python3 - "$root" "$work/shuffled.tsv" "$table" "$add" "$list" <<'EOF'
+PYTHONDONTWRITEBYTECODE=1 python3 - "$root" "$work/shuffled.tsv" "$table" "$add" "$list" "$commit" <<'EOF'
+import json
 import os
 import re
 import sys
 
-root, shuffled, table, add, listing = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5] == "1"
+root, shuffled, table = sys.argv[1:4]
+add, listing, commit = int(sys.argv[4]), sys.argv[5] == "1", sys.argv[6]
 
 TOTAL = 30
 PER_CLASS = 15
@@ -200,7 +203,8 @@ HEADER = """\
 # scratch copy of the RTL by run_mutants.py and never to the product. A row
 # is killed when its test fails, an assertion fires or the cycle watchdog
 # fires. Rows are drawn by draw.sh, later draws only add rows, and a row is
-# removed only when it does not build or its line is gone.
+# removed only when it does not build or its line is gone. A run updates the
+# line number of a line that has moved.
 """
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "suite", "module", "result", "note"]
@@ -365,9 +369,14 @@ def mutate_expr(expr):
 
 # Existing rows
 rows = []
+header = HEADER
 if add and os.path.exists(table):
+    header = ""
     for line in open(table):
-        if line.startswith("#") or not line.strip():
+        if line.startswith("#"):
+            header += line
+            continue
+        if not line.strip():
             continue
         cells = line.rstrip("\n").split("\t")
         if cells[0] == "id":
@@ -419,10 +428,11 @@ if len(picked) < wanted:
     sys.exit(f"draw.sh: only {len(picked)} of {wanted} lines could be drawn")
 
 first = max([int(r["id"][1:]) for r in rows] or [0]) + 1
+if commit:
+    header += f"# Rows M{first:02d} to M{first + wanted - 1:02d} drawn over the RTL of commit {commit}.\n"
 for offset, (unit, path, number, kind, text, (operator, new)) in enumerate(picked):
     name = os.path.basename(path)
     suite = suites.get(name, unit_suite.get(unit, f"unit/{unit}"))
-    import json
     spec = json.load(open(f"{root}/dv/tests/{suite}/suite.json"))
     rows.append({
         "id": f"M{first + offset:02d}", "unit": unit, "file": path, "line": number,
@@ -431,7 +441,7 @@ for offset, (unit, path, number, kind, text, (operator, new)) in enumerate(picke
     })
 
 with open(table, "w") as out:
-    out.write(HEADER)
+    out.write(header)
     out.write("\t".join(COLUMNS) + "\n")
     for r in rows:
         out.write("\t".join(r[c] for c in COLUMNS) + "\n")
