@@ -1,0 +1,11 @@
+# =============================================================================
+# pnr.mk : commands of the unit layout flow
+# =============================================================================
+
+PNR_TOOLS_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+PNR_THREADS    ?= $(JOBS)
+
+# Synthesis, layout, sign-off figures and equivalence of unit $*
+PNR_CMD         = $(PNR_TOOLS_DIR)/pnr.sh $* $(PNR_DIR)/$* $(PNR_THREADS)
+PNR_REPORT_CMD  = python3 $(PNR_TOOLS_DIR)/pnr_report.py $(PNR_DIR) $(PNR_UNITS)

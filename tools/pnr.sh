@@ -1,0 +1,253 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : synthesis, layout and equivalence check of one unit
+# =============================================================================
+
+set -u -o pipefail
+
+if [ $# -lt 2 ]; then
+  echo "usage: pnr.sh UNIT OUT_DIR [THREADS]" >&2
+  exit 2
+fi
+
+unit=$1
+out_dir=$(mkdir -p "$2" && cd "$2" && pwd)
+threads=${3:-$(nproc)}
+
+# Wall-clock budget of each equivalence job, in seconds
+EQ_BUDGET=${EQ_BUDGET:-3600}
+
+tools_dir=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$tools_dir/.." && pwd)
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+export TMPDIR=/tmp
+
+# The flow's make must not join the job server of a make that calls this
+unset MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES
+
+# Each step appends its exit status to OUT_DIR/status for pnr_report.py
+status_file=$out_dir/status
+
+record() {
+  echo "$1 $2" >> "$status_file"
+}
+
+# A failed step also ends the RTL proof if that is still running
+rtl_proof=
+
+fail() {
+  tail -n 30 "$1"
+  if [ -n "$rtl_proof" ]; then
+    sleep 1
+    kill "$(cat "$eq_dir/rtl/pid" 2>/dev/null)" 2>/dev/null
+    wait "$rtl_proof"
+  fi
+  exit 1
+}
+
+rm -rf "$out_dir/synth" "$out_dir/flow" "$out_dir/eq" "$status_file" \
+  "$out_dir/signoff.rpt"
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+mkdir -p "$out_dir/synth"
+cd "$root"
+
+gatesyn "$tools_dir/pnr_synth.tcl" "$out_dir/synth/stages" "$unit" rtl/fhc.f \
+  syn/fhc_top.sdc "$out_dir/synth" "$threads" 4096 FHC_RAM_MACROS \
+  > "$out_dir/synth/synth.log" 2>&1
+status=$?
+record synth $status
+[ $status -eq 0 ] || fail "$out_dir/synth/synth.log"
+
+# =============================================================================
+# Equivalence of the synthesized netlist and the RTL
+# =============================================================================
+
+# The proof runs in two jobs: RTL against the synthesized netlist with the
+# stages as hints, then that netlist against the routed one register by
+# register. The first does not depend on the layout, so it runs beside it.
+# eqcheck refuses inputs in its working folder, so they lie one folder below.
+libraries=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeregfile_64x64.lib"
+)
+lib_options=()
+lib_list=""
+for library in "${libraries[@]}"; do
+  lib_options+=(--lib "$library")
+  lib_list+="${lib_list:+, }'$library'"
+done
+
+eq_dir=$out_dir/eq
+mkdir -p "$eq_dir/rtl/in" "$eq_dir/route/in"
+cp "$out_dir/synth/$unit.v" "$eq_dir/rtl/in/synth.v"
+cp -r "$out_dir/synth/stages" "$eq_dir/rtl/in/stages"
+
+gatesyn ref --top "$unit" "${lib_options[@]}" -D FHC_RAM_MACROS \
+  -o "$eq_dir/rtl/in/ref.v" --findings "$eq_dir/rtl/in/ref.found" -f rtl/fhc.f \
+  > "$eq_dir/ref.log" 2>&1
+status=$?
+record reference $status
+[ $status -eq 0 ] || fail "$eq_dir/ref.log"
+
+cat > "$eq_dir/rtl/job.yaml" <<YAML
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/synth.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+threads: $threads
+budget_wall_s: $EQ_BUDGET
+YAML
+
+(
+  cd "$eq_dir/rtl"
+  eqcheck --config job.yaml > eqcheck.log 2>&1 &
+  echo $! > pid
+  wait $!
+  echo $? > exit
+) &
+rtl_proof=$!
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# The stock flow runs on laypnr, and its synthesis step only copies the netlist
+flow_options=(
+  -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$root/syn/config.mk"
+  FHC_UNIT="$unit"
+  FHC_NETLIST="$out_dir/synth/$unit.v"
+  WORK_HOME="$out_dir/flow"
+  OPENROAD_EXE="$(command -v laypnr)"
+  NUM_CORES="$threads"
+)
+
+make "${flow_options[@]}" > "$out_dir/flow.log" 2>&1
+status=$?
+record flow $status
+[ $status -eq 0 ] || fail "$out_dir/flow.log"
+
+# =============================================================================
+# Sign-off figures
+# =============================================================================
+
+# Setup and hold at each corner on the extracted parasitics, then cells, die
+# and wiring of the final layout
+cat > "$out_dir/signoff.tcl" <<'TCL'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+source $::env(PLATFORM_DIR)/setRC.tcl
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set report $::env(SIGNOFF_REPORT)
+close [open $report w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set channel [open $report a]
+    puts $channel "== $check $corner"
+    close $channel
+    report_checks -corner $corner -path_delay $delay -format end -group_count 1 \
+      -digits 2 >> $report
+  }
+}
+
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach instance [$block getInsts] {
+  set type [[$instance getMaster] getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {$type ni {CORE_SPACER CORE_WELLTAP ENDCAP}} {
+    incr cells
+  }
+}
+
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+set units [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $units / $units}]
+
+set channel [open $report a]
+puts $channel "== figures"
+puts $channel "cells $cells"
+puts $channel "macros $macros"
+puts $channel "die_area $die_area"
+puts $channel "unrouted_nets $unrouted"
+puts $channel "wiring_faults [check_wiring]"
+close $channel
+TCL
+
+SIGNOFF_REPORT="$out_dir/signoff.rpt" make "${flow_options[@]}" \
+  RUN_SCRIPT="$out_dir/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff run \
+  > "$out_dir/signoff.log" 2>&1
+status=$?
+record signoff $status
+[ $status -eq 0 ] || fail "$out_dir/signoff.log"
+
+# =============================================================================
+# Equivalence of the routed and the synthesized netlist
+# =============================================================================
+
+cp "$out_dir/synth/$unit.v" "$eq_dir/route/in/synth.v"
+cp "$out_dir/flow/results/asap7/$unit/base/6_final.v" "$eq_dir/route/in/routed.v"
+cp "$eq_dir/rtl/in/ref.v.boxes" "$eq_dir/route/in/boxes.v"
+
+cat > "$eq_dir/route/job.yaml" <<YAML
+input_paths:
+  - ['in/synth.v', 'in/boxes.v']
+  - ['in/routed.v', 'in/boxes.v']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$lib_list]
+mode: strict
+clock: ['clk']
+threads: $threads
+budget_wall_s: $EQ_BUDGET
+YAML
+
+(cd "$eq_dir/route" && eqcheck --config job.yaml > eqcheck.log 2>&1; echo $? > exit)
+
+wait $rtl_proof
+
+# Both verdicts go to verdict.txt, RTL first
+status=0
+: > "$eq_dir/verdict.txt"
+for job in rtl route; do
+  code=$(cat "$eq_dir/$job/exit" 2>/dev/null || echo 5)
+  verdict=$(grep -h 'Verdict:' "$eq_dir/$job/eqcheck.log" | tail -n 1 | sed 's/.*Verdict: *//')
+  echo "$job ${verdict:-none (exit $code)}" >> "$eq_dir/verdict.txt"
+  [ "$code" -eq 0 ] || status=$code
+done
+record equivalence $status
+cat "$eq_dir/verdict.txt"
+[ $status -eq 0 ] || exit 1
