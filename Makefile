@@ -20,7 +20,7 @@ include dv/mutants/mutants.mk
 
 export SIM_COCOTB_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth pnr coverage versions clean
+.PHONY: all lint test test-model test-sim elab synth pnr coverage mutants versions clean
 
 all: lint test elab
 
