@@ -17,10 +17,11 @@ include tools/tools.mk
 include tools/pnr.mk
 include dv/cover/coverage.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 export SIM_COCOTB_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth pnr coverage mutants versions clean
+.PHONY: all lint test test-model test-sim elab synth pnr coverage mutants formal versions clean
 
 all: lint test elab
 

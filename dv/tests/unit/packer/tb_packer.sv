@@ -87,4 +87,31 @@ module tb_packer
 
   assign busy = packer_busy | fifo_busy;
 
+  // ===========================================================================
+  // Checker
+  // ===========================================================================
+
+  fhc_packer_sva #(
+      .CFG(CFG)
+  ) u_packer_sva (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rec_valid    (rec_valid),
+      .rec_data     (rec_data),
+      .rec_len      (rec_len),
+      .rec_hdr_off  (rec_hdr_off),
+      .rec_last     (rec_last),
+      .rec_credit   (rec_credit),
+      .flush_timeout(flush_timeout),
+      .flush_allow  (flush_allow),
+      .beat_valid   (beat_valid),
+      .beat_data    (beat_data),
+      .beat_count   (beat_count),
+      .beat_last    (beat_last),
+      .credit_return(credit_return),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tkeep (m_axis_tkeep)
+  );
+
 endmodule
