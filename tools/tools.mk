@@ -29,3 +29,10 @@ SYNTH_CMD          = mkdir -p $(SYNTH_DIR) && \
                        > $(SYNTH_DIR)/synth.log 2>&1 || \
                      { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 SYNTH_REPORT_CMD   = python3 $(TOOLS_DIR)/synth_report.py $(SYNTH_DIR)
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# Simulator hook for the netlist suites: four states from X, no timing paths
+SIM_NETLIST_HOOK := $(TOOLS_DIR)/sim_netlist.sh
