@@ -121,7 +121,6 @@ module fhc_egress_fifo
   // data in the next cycle even if TREADY stays low.
   logic skid_valid_q;
   beat_t skid_q;
-  beat_t out_q;
   beat_t ram_beat;
   logic take;
   logic out_free;
@@ -150,22 +149,39 @@ module fhc_egress_fifo
     end
   end
 
+  beat_t out_next;
+  logic  out_load;
+
+  assign out_load = out_free & (skid_valid_q | inflight_q);
+  assign out_next = skid_valid_q ? skid_q : ram_beat;
+
+  logic [   DATA_W-1:0] out_data_q;
+  logic [BUS_BYTES-1:0] out_keep_q;
+  logic                 out_last_q;
+
   always_ff @(posedge clk) begin
-    if (out_free) begin
-      if (skid_valid_q) begin
-        out_q <= skid_q;
-      end else if (inflight_q) begin
-        out_q <= ram_beat;
-      end
+    if (out_load) begin
+      out_data_q <= out_next.data;
     end
     if (inflight_q && (skid_valid_q || !out_free)) begin
       skid_q <= ram_beat;
     end
   end
 
-  assign m_axis_tdata = out_q.data;
-  assign m_axis_tkeep = out_q.keep;
-  assign m_axis_tlast = out_q.last;
+  // TKEEP and TLAST are reset so that they are known from reset on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_keep_q <= '0;
+      out_last_q <= 1'b0;
+    end else if (out_load) begin
+      out_keep_q <= out_next.keep;
+      out_last_q <= out_next.last;
+    end
+  end
+
+  assign m_axis_tdata = out_data_q;
+  assign m_axis_tkeep = out_keep_q;
+  assign m_axis_tlast = out_last_q;
 
   assign busy = (level != '0) | inflight_q | m_axis_tvalid | skid_valid_q;
 
