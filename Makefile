@@ -19,9 +19,9 @@ include dv/cover/coverage.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
 
-export SIM_COCOTB_HOOK
+export SIM_COCOTB_HOOK SIM_NETLIST_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth pnr coverage mutants formal versions clean
+.PHONY: all lint test test-model test-sim elab synth gls pnr coverage mutants formal versions clean
 
 all: lint test elab
 
@@ -64,6 +64,20 @@ elab:
 synth:
 	$(SYNTH_CMD)
 	$(SYNTH_REPORT_CMD)
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# The synthesized top runs the gls suite from X with the platform's cell
+# models, after a fresh synthesis of the current RTL.
+GLS_NETLIST     ?= $(SYNTH_DIR)/$(TOP).v
+GLS_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS ?= $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+
+gls: synth
+	FHC_NETLIST_SOURCES="$(abspath $(GLS_NETLIST)) $(GLS_CELL_MODELS)" \
+	  python3 dv/run_tests.py --sims netlist --jobs 1 gls
 
 # =============================================================================
 # Layout

@@ -90,6 +90,24 @@ def read_results(xml_path):
 
 
 # =============================================================================
+# Netlist runs
+# =============================================================================
+
+# Suites with the sim "netlist" run the synthesized top on the team simulator
+# through a hook of their own, and only when --sims names it (make gls). The
+# netlist and the cell models come from FHC_NETLIST_SOURCES, separated by
+# spaces.
+TEAM_HOOKS = {"sim": "SIM_COCOTB_HOOK", "netlist": "SIM_NETLIST_HOOK"}
+
+
+def netlist_sources():
+    extra = os.environ.get("FHC_NETLIST_SOURCES", "").split()
+    if not extra:
+        raise RuntimeError("FHC_NETLIST_SOURCES is not set")
+    return extra
+
+
+# =============================================================================
 # Simulators
 # =============================================================================
 
@@ -103,16 +121,20 @@ def environment(suite):
     return env
 
 
-def run_team_sim(suite, module, build, log):
+def run_team_sim(suite, module, build, log, sim="sim"):
     # The simulator's own command line lives in the tools hook.
-    hook = os.environ.get("SIM_COCOTB_HOOK")
+    variable = TEAM_HOOKS[sim]
+    hook = os.environ.get(variable)
     if not hook:
-        raise RuntimeError("SIM_COCOTB_HOOK is not set")
+        raise RuntimeError(f"{variable} is not set")
     work = build / module
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
+    sources = expand_sources(suite["sources"])
+    if sim == "netlist":
+        sources += netlist_sources()
     filelist = work / "sources.f"
-    filelist.write_text("\n".join(expand_sources(suite["sources"])) + "\n")
+    filelist.write_text("\n".join(sources) + "\n")
     command = [hook, str(work), suite["toplevel"], str(filelist), module, str(SEED)]
     result = subprocess.run(command, cwd=work, env=environment(suite),
                             stdout=log, stderr=subprocess.STDOUT)
@@ -186,8 +208,8 @@ def run_modules(suite, sim, build, log, lines):
     runners = {}
     for module in suite["modules"]:
         try:
-            if sim == "sim":
-                code, xml = run_team_sim(suite, module, build, log)
+            if sim in TEAM_HOOKS:
+                code, xml = run_team_sim(suite, module, build, log, sim)
             else:
                 code, xml = run_verilator(suite, module, build, log, runners)
         except Exception as error:
