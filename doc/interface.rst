@@ -207,7 +207,7 @@ The magnitude a code stands for is
 * g = 1 to 7: v = (2^M + f) * q * 2^(g-1)
 
 so segment 0 and segment 1 share the step q and each higher segment doubles
-it. Encoding takes a = |y| (0 to 32768) and the sign bit, which is 1 for
+it. Encoding takes a = abs(y) (0 to 32768) and the sign bit, which is 1 for
 every y < 0, including values whose magnitude rounds to zero:
 
 1. If a < 2^M * q (that is 256), g = 0 and f = RNE(a / q). A result of 2^M
@@ -232,7 +232,7 @@ With k = qam_bits, h = step and r = recip, each component gives
     o = floor((x * r + 2^15) / 2^16)
 
 which is an arithmetic shift of the 34-bit signed product after adding
-one half. The component is accepted when o is odd, |o| <= 2^k - 1 and
+one half. The component is accepted when o is odd, abs(o) <= 2^k - 1 and
 o * h = x exactly. Its field is the k-bit index (o + 2^k - 1) / 2. The
 candidate fails for the PRB if any of its 24 components is not accepted.
 Expansion is x' = (2 * index + 1 - 2^k) * h. An all-zero PRB never passes,
