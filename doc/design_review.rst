@@ -188,3 +188,13 @@ The cases found while the design was built and integrated are listed below.
      - Low
      - TKEEP and TLAST are reset with the valid bit.
      - ``make gls``: ``test_reset_from_x``
+   * - DD-5
+     - A STREAM_CFG write that completes in the cycle a marked beat is
+       accepted reaches its section, because pairing happens a cycle later
+       behind the input buffer, while the model read the register at
+       acceptance. The specification had not said which comes first.
+     - Low
+     - The specification states that a write completed before the marked
+       beat's cycle applies, and that in that cycle or while the beat waits
+       in the input buffer the order is free.
+     - ``top/test_review.py``: ``test_budget_write_at_section_start``

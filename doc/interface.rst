@@ -352,6 +352,13 @@ pairs it with the descriptor at the head of the descriptor queue (Section
 moment and hold for the whole section. A register write during a section
 therefore takes effect at the next section of that stream.
 
+Pairing takes place after the marked beat has passed the ingress input
+buffer, one cycle after the beat is accepted at the earliest. A STREAM_CFG
+write that completes before the cycle in which the marked beat is accepted
+applies to its section. A write that completes in that cycle, or while the
+beat waits in the input buffer (Section 5.4 below), may or may not apply to
+it: the order is free. Every PRB of a section uses one budget.
+
 When CTRL.ENABLE is clear, no new section starts: a marked beat waits until
 the enable is set again. A section in progress completes. Beats that are not
 part of a section are still discarded.
