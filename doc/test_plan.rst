@@ -58,6 +58,14 @@ exercise it.
    * - Register map, strobes, counters and interrupt
      - top_regs, unit
      - ``test_registers``, ``test_stats``, ``unit/regs``
+   * - Boundary cases: sequence wrap, PRB limit, QAM widths, full queues,
+       resets during zero fill and discard, register writes at a section
+       start
+     - top
+     - ``test_review``
+   * - Every traffic kind, error and reset mixed at random on fixed seeds
+     - top
+     - ``test_random``
    * - Enables and budgets taken at section start
      - top_regs, unit
      - ``test_stats``, ``unit/ingress``
