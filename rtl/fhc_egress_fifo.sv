@@ -99,7 +99,6 @@ module fhc_egress_fifo
   assign wr_entry = '{last: wr_last, count: wr_count, data: wr_data};
 
   fhc_ram_1r1w #(
-      .CFG  (CFG),
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
   ) u_ram (

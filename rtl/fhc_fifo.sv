@@ -2,12 +2,9 @@
 // fhc_fifo.sv : small synchronous flop FIFO
 // =============================================================================
 
-module fhc_fifo
-  import fhc_pkg::*;
-#(
-    parameter  fhc_cfg_t    CFG     = FHC_CFG_DEFAULT,
+module fhc_fifo #(
     parameter  type         data_t  = logic,
-    parameter  int unsigned DEPTH   = CFG.desc_fifo_depth,
+    parameter  int unsigned DEPTH   = 8,
     localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (

@@ -89,7 +89,6 @@ module fhc_ingress
   assign iq_in = '{last: s_axis_iq_tlast, user: s_axis_iq_tuser, data: s_axis_iq_tdata};
 
   fhc_skid #(
-      .CFG   (CFG),
       .data_t(iq_beat_t)
   ) u_iq_skid (
       .clk      (clk),
@@ -107,7 +106,6 @@ module fhc_ingress
   logic  desc_in_ready;
 
   fhc_skid #(
-      .CFG   (CFG),
       .data_t(desc_t)
   ) u_desc_skid (
       .clk      (clk),
@@ -151,7 +149,6 @@ module fhc_ingress
   assign desc_push = desc_in_valid & ~queue_full;
 
   fhc_fifo #(
-      .CFG   (CFG),
       .data_t(queued_desc_t),
       .DEPTH (CFG.desc_fifo_depth)
   ) u_desc_queue (

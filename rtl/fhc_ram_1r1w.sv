@@ -2,10 +2,7 @@
 // fhc_ram_1r1w.sv : one-read one-write RAM with registered read
 // =============================================================================
 
-module fhc_ram_1r1w
-  import fhc_pkg::*;
-#(
-    parameter fhc_cfg_t    CFG    = FHC_CFG_DEFAULT,
+module fhc_ram_1r1w #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned WIDTH  = 64,
     parameter int unsigned ADDR_W = $clog2(DEPTH)

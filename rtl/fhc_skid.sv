@@ -2,14 +2,8 @@
 // fhc_skid.sv : two-entry skid buffer with registered ready
 // =============================================================================
 
-module fhc_skid
-  import fhc_pkg::*;
-#(
-    // Every unit takes the configuration, though a skid buffer needs none of it
-    // verilator lint_off UNUSEDPARAM
-    parameter fhc_cfg_t CFG    = FHC_CFG_DEFAULT,
-    // verilator lint_on UNUSEDPARAM
-    parameter type      data_t = logic
+module fhc_skid #(
+    parameter type data_t = logic
 ) (
     input logic clk,
     input logic rst_n,
