@@ -3,13 +3,14 @@
 # draw.sh : draw the RTL lines and faults of the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [--add N | --list] [TABLE]
+# Usage: dv/mutants/draw.sh [--block engine|txw] [--add N | --list] [TABLE]
 #
 # Without --add the table is written afresh with 30 rows. With --add N the
 # draw continues down the same shuffled list and appends N rows, because rows
-# already in a committed table are never redrawn or renumbered.
+# already in a committed table are never redrawn or renumbered. --block picks
+# the block whose units are drawn from (the engine by default).
 #
-# Candidates are statement lines of the eight units, outside assertion blocks,
+# Candidates are statement lines of the block's units, outside assertion blocks,
 # declarations, port lists and comments. Each is marked control (handshake,
 # state, count, credit, flush, error and reset logic) or data by the names on
 # it. One shuffle orders them all. A first pass down that order takes two
@@ -36,12 +37,14 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 add=0
 list=0
+block=engine
 table=$root/dv/mutants/mutants.tsv
 
 while [ $# -gt 0 ]; do
   case $1 in
     --add)  add=$2; shift 2 ;;
     --list) list=1; shift ;;
+    --block) block=$2; shift 2 ;;
     *)     table=$1; shift ;;
   esac
 done
@@ -56,13 +59,13 @@ commit=$(git -C "$root" rev-parse --short HEAD 2>/dev/null || true)
 # Candidate lines
 # =============================================================================
 
-PYTHONDONTWRITEBYTECODE=1 python3 - "$root" > "$work/candidates.tsv" <<'EOF'
+PYTHONDONTWRITEBYTECODE=1 python3 - "$root" "$block" > "$work/candidates.tsv" <<'EOF'
 import re
 import sys
 
-root = sys.argv[1]
+root, block = sys.argv[1:3]
 
-units = {
+engine_units = {
     "ingress":      ["fhc_ingress.sv", "fhc_skid.sv", "fhc_fifo.sv"],
     "prb_exponent": ["fhc_prb_exponent.sv", "fhc_lzc.sv", "fhc_minmax_tree.sv"],
     "bfp_bank":     ["fhc_bfp_bank.sv", "fhc_bfp_lane.sv"],
@@ -74,6 +77,16 @@ units = {
                      "fhc_egress_fifo.sv", "fhc_ram_1r1w.sv"],
     "regs":         ["fhc_regs.sv"],
 }
+
+txw_units = {
+    "txw_timer":   ["fhc_txw_timer.sv", "fhc_sync.sv"],
+    "txw_intake":  ["fhc_txw_intake.sv"],
+    "txw_queue":   ["fhc_txw_queue.sv"],
+    "txw_release": ["fhc_txw_release.sv"],
+    "txw_regs":    ["fhc_txw_regs.sv"],
+}
+
+units = {"engine": engine_units, "txw": txw_units}[block]
 
 declaration = re.compile(
     r"^(logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|input|output|inout|"
@@ -175,7 +188,7 @@ shuf --random-source=<(yes "$seed") "$work/candidates.tsv" > "$work/shuffled.tsv
 # Pick and mutate
 # =============================================================================
 
-PYTHONDONTWRITEBYTECODE=1 python3 - "$root" "$work/shuffled.tsv" "$table" "$add" "$list" "$commit" <<'EOF'
+PYTHONDONTWRITEBYTECODE=1 python3 - "$root" "$work/shuffled.tsv" "$table" "$add" "$list" "$commit" "$block" <<'EOF'
 import json
 import os
 import re
@@ -183,6 +196,7 @@ import sys
 
 root, shuffled, table = sys.argv[1:4]
 add, listing, commit = int(sys.argv[4]), sys.argv[5] == "1", sys.argv[6]
+block = sys.argv[7]
 
 TOTAL = 30
 PER_CLASS = 15
@@ -196,7 +210,14 @@ suites = {
     "fhc_bfp_bank.sv":    "unit/prb_exponent",
     "fhc_bfp_lane.sv":    "unit/prb_exponent",
 }
-unit_suite = {"bfp_bank": "unit/prb_exponent"}
+unit_suite = {
+    "bfp_bank":    "unit/prb_exponent",
+    "txw_timer":   "txw_unit/timer",
+    "txw_intake":  "txw_top",
+    "txw_queue":   "txw_unit/queue",
+    "txw_release": "txw_unit/release",
+    "txw_regs":    "txw_unit/regs",
+}
 
 HEADER = """\
 # Deliberate test bugs. Every row is a one-line fault that is applied to a
