@@ -79,7 +79,7 @@ package fhc_txw_pkg;
   // ===========================================================================
 
   function automatic longint unsigned slot_cycles(fhc_txw_cfg_t cfg);
-    return longint'(cfg.sym0_cycles) + longint'(SYMBOLS - 1) * longint'(cfg.sym_cycles);
+    return longint'(cfg.sym0_cycles) + (longint'(SYMBOLS) - 1) * longint'(cfg.sym_cycles);
   endfunction
 
   function automatic longint unsigned subframe_cycles(fhc_txw_cfg_t cfg);
@@ -101,7 +101,7 @@ package fhc_txw_pkg;
   // Start cycle of each symbol within its slot, the block's one constant table
   function automatic longint unsigned symbol_start(fhc_txw_cfg_t cfg, int unsigned symbol);
     return (symbol == 0) ? 0 :
-        longint'(cfg.sym0_cycles) + longint'(symbol - 1) * longint'(cfg.sym_cycles);
+        longint'(cfg.sym0_cycles) + (longint'(symbol) - 1) * longint'(cfg.sym_cycles);
   endfunction
 
   // ===========================================================================
