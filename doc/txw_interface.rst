@@ -508,13 +508,16 @@ A read of TIME_LO captures the time of the first cycle of its access phase
 into both TIME_LO and TIME_HI, and returns the TIME_LO part. A read of
 TIME_HI returns the captured linear time and captures nothing. TIME_LO holds
 the frame in bits 9:0, the subframe in bits 13:10, the slot in bit 14, the
-symbol in bits 19:16 and LOCKED in bit 31. TIME_HI holds ``now``.
+symbol in bits 19:16 and LOCKED in bit 31. TIME_HI holds ``now``, and
+reads 0 until the first capture after reset.
 
 6.4 Counters
 ------------
 
 The counters are 32 bits and wrap. Writing 1 to CTRL.STATS_CLEAR sets every
-counter to zero; sticky status bits are not affected. Where requests meet on
+counter to zero at the end of its access phase, so changes in the access
+cycle are lost and changes from the effect cycle on are counted. Sticky
+status bits are not affected. Where requests meet on
 one counter the outcome is:
 
 * A read in the cycle in which the counter changes returns either the old or
@@ -525,7 +528,8 @@ one counter the outcome is:
   requests that it removes from a class to that class's FLUSHED at once.
 
 A sticky bit that is set by an event in the same cycle as a write 1 to clear
-it stays set. LEVEL[n] counts the requests of class n held in its queue. A
+it stays set. LOCKED, HOLDOVER, IDLE and LEVEL[n] read their value in the
+first cycle of the read's access phase. LEVEL[n] is 16 bits wide and counts the requests of class n held in its queue. A
 request enters the count within 4 cycles of its transfer and leaves it at
 most 4 cycles before it is presented or removed.
 
