@@ -274,13 +274,24 @@ module fhc_txw_top
     else $fatal(1, "the PPS synchronizer needs two stages");
   end
 
-  // The scheduler never presents a beat while its logic is in reset
+  // Checks start at the first reset, because a simulator may clock the
+  // random start state before it.
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_rel_tvalid)
+  assert property (@(posedge clk) disable iff (!checks_on) !rst_n |-> !m_axis_rel_tvalid)
   else $error("release valid during reset");
 
   a_rel_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     m_axis_rel_tvalid && !m_axis_rel_tready |=> m_axis_rel_tvalid && $stable(
       m_axis_rel_tdata
   ) && $stable(
