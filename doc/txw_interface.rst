@@ -289,17 +289,17 @@ number. Frame fields are never compared.
   else happens. This absorbs the one-cycle uncertainty of the asynchronous
   edge without repeating or skipping a cycle of air time.
 * When |d| is above PPS_TOLERANCE, the alignment cycle is a time jump: the
-  timer is loaded, STATUS.TIME_JUMP is set, and the alignment cycle is a
-  flush cycle (Section 5.5).
+  timer is loaded, the TIME_JUMP event is raised, and the alignment cycle
+  is a flush cycle (Section 5.5).
 
 4.4 Holdover
 ------------
 
 While LOCKED is set, the timer counts the cycles since the last alignment
 cycle. When no alignment cycle has come within one second plus
-PPS_TOLERANCE of the last one, HOLDOVER and the sticky STATUS.MISSING_PPS
-are set in the cycle that starts one second plus PPS_TOLERANCE plus one
-cycle after the last alignment cycle. The timer keeps counting and releases
+PPS_TOLERANCE of the last one, HOLDOVER is set in the cycle that starts one
+second plus PPS_TOLERANCE plus one cycle after the last alignment cycle (the
+holdover cycle), and the MISSING_PPS event is raised in it. The timer keeps counting and releases
 go on. The next alignment cycle clears HOLDOVER and is compared as usual.
 MISSING_PPS is raised once for each entry into holdover. An alignment cycle
 that falls in the cycle in which HOLDOVER would be set wins, so HOLDOVER
@@ -496,8 +496,10 @@ CLASS_CFG      1      LATE_SEND       0                     Send late requests
                                                             flagged
 =============  =====  ==============  ====================  ====================
 
-The irq output is high while any STATUS bit from 8 to 13 and its IRQ_ENABLE
-bit are both set. STATUS.IDLE is 1 when the intake (including its input
+A sticky STATUS bit reads 1 from the cycle after the event that sets it, so
+the event of an alignment cycle (TIME_JUMP) or of the holdover cycle
+(MISSING_PPS) shows one cycle after that cycle. The irq output is high while
+any STATUS bit from 8 to 13 and its IRQ_ENABLE bit are both set. STATUS.IDLE is 1 when the intake (including its input
 buffer), every class queue, the release pipeline and the release stream's
 output register are empty.
 
