@@ -344,7 +344,9 @@ The rules of presentation are:
 
 1. Never early. A request is never presented in a cycle in which its open
    time has not been reached, nor while LOCKED or CTRL.ENABLE is clear, nor
-   after its effect cycle of a write that clears CTRL.ENABLE.
+   after the effect cycle of a write that clears CTRL.ENABLE. The one
+   exception is a flush cycle, in which a request chosen in the cycle
+   before may be presented and then completes (Section 5.5).
 2. On time. A request that is presented in a cycle in which its close time
    has not passed is presented with TUSER 0 and counted in RELEASED when it
    is taken.
@@ -360,7 +362,8 @@ The rules of presentation are:
    the earliest close time goes first, with ties to the lower class number.
    Close time a is earlier than close time b when (b - a) mod P lies in
    1 to P/2 - 1, so a late head ranks before every on-time head and late heads
-   rank oldest first.
+   rank oldest first. When the close times of the eligible heads spread over
+   more than P/2, so that none ranks first, the lowest class goes first.
 5. No idle output. While TREADY is high and some eligible request waits, a
    request is presented in at least one of every 4 consecutive cycles. While
    eligible heads of one class wait back to back, the stream carries one
@@ -381,7 +384,12 @@ be withdrawn.
   with TUSER 1 and counted in RELEASED_LATE when it is taken.
 * CLASS_CFG.LATE_SEND clear, or CTRL.ENABLE clear: the late request is
   removed without output and counted in DROPPED_LATE. A request of such a
-  class is never presented with TUSER 1.
+  class is never presented with TUSER 1. A head is removed as soon as it can
+  no longer be presented on time, which may be in its close cycle.
+
+A late request of a LATE_SEND class is still never presented before its open
+time, so a request with an empty window waits for its open time and then
+leaves flagged late.
 
 Late heads are handled whenever LOCKED is set, whatever CTRL.ENABLE and
 TREADY are, so a late head never blocks its class. Every late request, sent
@@ -563,4 +571,6 @@ PPS_DELAY                                  Below one second less PPS_LATENCY
 Class advances and enable                  Unchanged while requests of the
                                            class are in the intake
 Window open time                           Less than P/2 ahead of ``now``
+TREADY low                                 Less than P/2 at a time while a
+                                           LATE_SEND class holds requests
 =========================================  ===================================
