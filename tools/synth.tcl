@@ -16,23 +16,12 @@ if {![info exists env(FLOW_HOME)]} {
 }
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# Unit instances of the top, by the prefix of their flattened names
-set units {
-  u_ingress       fhc_ingress
-  u_prb_exponent  fhc_prb_exponent
-  u_bfp_bank      fhc_bfp_bank
-  u_mulaw_enc     fhc_mulaw_enc
-  u_modcomp       fhc_modcomp
-  u_inline_check  fhc_inline_check
-  u_select_pack   fhc_select_pack
-  u_regs          fhc_regs
-}
-
+# Unit of a flattened name: the top's module instance that holds it
 proc unit_of {name} {
   global units
-  set prefix [lindex [split $name ./] 0]
-  if {[dict exists $units $prefix]} {
-    return $prefix
+  set parts [split $name /]
+  if {[llength $parts] > 1 && [dict exists $units [lindex $parts 0]]} {
+    return [lindex $parts 0]
   }
   return top
 }
@@ -123,6 +112,14 @@ set_memory_limit $memory_limit
 
 read_sdc $sdc_file
 
+# Units are the module instances of the top. Queries link the design, so
+# they wait for the constraints, and they no longer see kept instances once
+# synthesis has run.
+set units [dict create]
+foreach cell [get_cells * -filter "is_hierarchical == true"] {
+  dict set units [get_full_name $cell] [get_property $cell ref_name]
+}
+
 # =============================================================================
 # Synthesis
 # =============================================================================
@@ -168,7 +165,7 @@ foreach cell [all_registers -cells] {
 }
 
 set channel [open $out_dir/unit_area.rpt w]
-foreach {instance module} [concat $units {top fhc_top}] {
+foreach {instance module} [concat $units [list top $top]] {
   set cells     [expr {[dict exists $unit_cells $instance] ? [dict get $unit_cells $instance] : 0}]
   set registers [expr {[dict exists $unit_registers $instance] ? [dict get $unit_registers $instance] : 0}]
   set area      [expr {[dict exists $unit_area $instance] ? [dict get $unit_area $instance] : 0.0}]
@@ -199,7 +196,7 @@ foreach endpoint $endpoints {
 set unit_report $out_dir/units.rpt
 set channel [open $unit_report w]
 close $channel
-foreach {instance module} [concat $units {top fhc_top}] {
+foreach {instance module} [concat $units [list top $top]] {
   set channel [open $unit_report a]
   if {![dict exists $worst $instance]} {
     puts $channel "Unit $module $instance none"

@@ -11,19 +11,11 @@ from pathlib import Path
 MEMORY_LIMIT_BITS = 4096
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
 
-UNITS = [
-    ("fhc_ingress", "u_ingress"),
-    ("fhc_prb_exponent", "u_prb_exponent"),
-    ("fhc_bfp_bank", "u_bfp_bank"),
-    ("fhc_mulaw_enc", "u_mulaw_enc"),
-    ("fhc_modcomp", "u_modcomp"),
-    ("fhc_inline_check", "u_inline_check"),
-    ("fhc_select_pack", "u_select_pack"),
-    ("fhc_regs", "u_regs"),
-    ("fhc_top", "top"),
-]
+WORST_PATHS = 5
 
 NUMBER = r"(-?\d+(?:\.\d+)?)"
+MODULE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.MULTILINE)
 ARC = re.compile(
     r"^\s*-?[\d.]+\s+-?[\d.]+\s+[\^v]\s+\d+\s+[\d.]+\s+[\d.]+\s+"
     r"(\S+)\s+->\s+(\S+)\s+\((\S+)\)\s+\S+\s*$"
@@ -92,12 +84,13 @@ def check_log(folder):
 
 def parse_estimate(folder):
     text = read(folder, "estimate.rpt")
-    period = find(rf"^Module \S+: period {NUMBER}", text, "period in estimate.rpt").group(1)
+    module = find(rf"^Module (\S+): period {NUMBER}", text, "period in estimate.rpt")
     paths = re.findall(rf"^Path from (\S+) to (\S+): .*, slack {NUMBER}$", text, re.MULTILINE)
     if not paths:
         raise ReportError("no path in estimate.rpt")
     start, end, slack = min(paths, key=lambda path: float(path[2]))
-    return {"period": float(period), "start": start, "end": end, "slack": float(slack)}
+    return {"top": module.group(1), "period": float(module.group(2)), "start": start,
+            "end": end, "slack": float(slack)}
 
 
 def parse_memories(folder):
@@ -127,11 +120,33 @@ def parse_unit_area(folder):
         match = re.match(rf"^(\S+)\s+(\S+)\s+(\d+)\s+(\d+)\s+{NUMBER}$", line)
         if not match:
             raise ReportError(f"unit area line not understood: {line}")
-        units[match.group(1)] = {
+        if match.group(2) in units:
+            raise ReportError(f"unit {match.group(2)} twice in unit_area.rpt")
+        units[match.group(2)] = {
+            "module": match.group(1),
             "cells": int(match.group(3)),
             "registers": int(match.group(4)),
             "area": float(match.group(5)),
         }
+    return units
+
+
+def parse_hierarchy(folder, top):
+    """Unit instances of the top, read from the netlist: each instance of a
+    module that the netlist itself defines, by instance name."""
+    text = read(folder, f"{top}.v")
+    bodies = {}
+    starts = list(MODULE.finditer(text))
+    for index, match in enumerate(starts):
+        end = starts[index + 1].start() if index + 1 < len(starts) else len(text)
+        bodies[match.group(1)] = text[match.end():end]
+    if top not in bodies:
+        raise ReportError(f"no module {top} in {top}.v")
+    units = {}
+    for match in INSTANCE.finditer(bodies[top]):
+        module, instance = match.groups()
+        if module in bodies and module != top:
+            units[instance.lstrip("\\")] = module.split("$")[0]
     return units
 
 
@@ -161,7 +176,7 @@ def parse_path(lines):
     return path
 
 
-def parse_units(folder):
+def parse_units(folder, instances):
     text = read(folder, "units.rpt")
     blocks = {}
     current = None
@@ -170,24 +185,40 @@ def parse_units(folder):
             words = line.split()
             if len(words) != 4:
                 raise ReportError(f"unit line not understood: {line}")
-            current = words[1]
+            current = words[2]
+            if current in blocks:
+                raise ReportError(f"unit {current} twice in units.rpt")
             blocks[current] = [] if words[3] != "none" else None
         elif current is not None and blocks[current] is not None:
             blocks[current].append(line)
+    extra = sorted(set(blocks) - set(instances))
+    if extra:
+        raise ReportError("units.rpt holds units that unit_area.rpt lacks: " + ", ".join(extra))
     paths = {}
-    for module, _ in UNITS:
-        if module not in blocks:
-            raise ReportError(f"no path section for {module} in units.rpt")
-        paths[module] = parse_path(blocks[module]) if blocks[module] is not None else None
+    for instance in instances:
+        if instance not in blocks:
+            raise ReportError(f"no path section for {instance} in units.rpt")
+        paths[instance] = parse_path(blocks[instance]) if blocks[instance] is not None else None
     return paths
 
 
 def parse_paths(folder):
     text = read(folder, "paths.rpt")
-    endpoints = re.findall(rf"^Endpoint (\S+), slack {NUMBER}$", text, re.MULTILINE)
-    if not endpoints:
+    blocks = re.split(r"^(?=Endpoint )", text, flags=re.MULTILINE)
+    paths = [parse_path(block.splitlines()) for block in blocks if block.startswith("Endpoint ")]
+    if not paths:
         raise ReportError("no endpoint in paths.rpt")
-    return [(name, float(slack)) for name, slack in endpoints]
+    return sorted(paths, key=lambda path: path["slack"])
+
+
+def parse_design_rules(folder):
+    text = read(folder, "design_rules.rpt")
+    rules = {}
+    for rule in ("max_slew", "max_capacitance", "max_fanout"):
+        match = find(rf"^{rule}: (\d+) nets are over the limit$", text,
+                     f"{rule} line in design_rules.rpt")
+        rules[rule] = int(match.group(1))
+    return rules
 
 
 # =============================================================================
@@ -201,13 +232,33 @@ def summarize(folder):
     estimate = parse_estimate(folder)
     memories = parse_memories(folder)
     unit_area = parse_unit_area(folder)
-    unit_paths = parse_units(folder)
+    hierarchy = parse_hierarchy(folder, estimate["top"])
     worst_paths = parse_paths(folder)
+    design_rules = parse_design_rules(folder)
 
     if cells["cells"] != results["cells"]:
         raise ReportError(f"cell counts disagree: {cells['cells']} and {results['cells']}")
 
-    print(f"Synthesis at the slow corner (ASAP7 RVT, SS), period {estimate['period']:.0f} ps")
+    # Every unit of the netlist and the top itself need their own lines. A
+    # unit that synthesis emptied may keep a line without a netlist module.
+    if unit_area.get("top", {}).get("module") != estimate["top"]:
+        raise ReportError(f"no line for the top {estimate['top']} in unit_area.rpt")
+    for instance, module in hierarchy.items():
+        if instance not in unit_area:
+            raise ReportError(f"no area line for {module} {instance} in unit_area.rpt")
+        if unit_area[instance]["module"] != module:
+            raise ReportError(f"unit {instance} is {module} in the netlist and "
+                              f"{unit_area[instance]['module']} in unit_area.rpt")
+    for instance, area in unit_area.items():
+        if instance != "top" and instance not in hierarchy and area["cells"]:
+            raise ReportError(f"unit {instance} of unit_area.rpt holds cells but is not "
+                              "in the netlist")
+    if sum(area["cells"] for area in unit_area.values()) != results["cells"]:
+        raise ReportError("unit cells do not add up to the cell count of results.rpt")
+    unit_paths = parse_units(folder, list(unit_area))
+
+    print(f"Synthesis of {estimate['top']} at the slow corner (ASAP7 RVT, SS), "
+          f"period {estimate['period']:.0f} ps")
     print()
     rows = [
         ("Worst setup slack, ideal clock (ps)", f"{results['worst_slack']:.1f}"),
@@ -226,27 +277,33 @@ def summarize(folder):
 
     print("Units (worst path by endpoint, depth in cells)")
     print()
-    header = f"  {'unit':<18} {'cells':>7} {'flops':>7} {'area':>9} {'slack':>9} {'depth':>5}  start -> end"
+    width = max(len(instance) for instance in unit_area)
+    header = (f"  {'unit':<18} {'instance':<{width}} {'cells':>7} {'flops':>7} {'area':>9} "
+              f"{'slack':>9} {'depth':>5}  start -> end")
     print(header)
     failing = []
-    for module, instance in UNITS:
-        if module not in unit_area:
-            raise ReportError(f"no area line for {module} in unit_area.rpt")
-        area = unit_area[module]
-        path = unit_paths[module]
+    for instance, area in unit_area.items():
+        path = unit_paths[instance]
+        row = (f"  {area['module']:<18} {instance:<{width}} {area['cells']:>7} "
+               f"{area['registers']:>7} {area['area']:>9.1f}")
         if path is None:
-            print(f"  {module:<18} {area['cells']:>7} {area['registers']:>7} {area['area']:>9.1f} {'-':>9} {'-':>5}  no timed endpoint")
+            print(f"{row} {'-':>9} {'-':>5}  no timed endpoint")
             continue
-        print(f"  {module:<18} {area['cells']:>7} {area['registers']:>7} {area['area']:>9.1f} "
-              f"{path['slack']:>9.1f} {path['depth']:>5}  {path['start']} -> {path['end']}")
+        print(f"{row} {path['slack']:>9.1f} {path['depth']:>5}  {path['start']} -> {path['end']}")
         if path["slack"] < 0:
-            failing.append(module)
+            failing.append(instance)
     print()
 
-    print("Worst endpoints")
+    print("Worst paths (slack in ps, depth in cells)")
     print()
-    for name, slack in worst_paths:
-        print(f"  {slack:>9.1f}  {name}")
+    for path in worst_paths[:WORST_PATHS]:
+        print(f"  {path['slack']:>9.1f} {path['depth']:>5}  {path['start']} -> {path['end']}")
+    print()
+
+    print("Design rules (nets over the limit)")
+    print()
+    for rule, count in design_rules.items():
+        print(f"  {rule:<18} {count:>7}")
     print()
 
     print("Memories built from flip-flops")
