@@ -310,7 +310,9 @@ stays clear and MISSING_PPS is not raised.
 
 A write of 1 to CTRL.RESYNC clears LOCKED and HOLDOVER in its effect cycle,
 which is also a flush cycle (Section 5.5). The next alignment cycle loads the
-timer and sets LOCKED again. While LOCKED is clear nothing is released,
+timer and sets LOCKED again. A RESYNC whose effect cycle is an alignment
+cycle wins over it: LOCKED reads 0, no phase error or event is reported, and
+the next alignment cycle locks. While LOCKED is clear nothing is released,
 ``time_valid`` and ``sym_tick`` are low, and every request transferred is
 dropped as unlocked (Section 3.4).
 
@@ -568,6 +570,8 @@ Limit                                      Rule
 =========================================  ===================================
 OPEN_ADVANCE, CLOSE_ADVANCE                Below P/2
 PPS_DELAY                                  Below one second less PPS_LATENCY
+PPS_DELAY, FRAME_OFFSET, PPS_TOLERANCE     Not written from 4 cycles before a
+                                           PPS edge to its alignment cycle
 Class advances and enable                  Unchanged while requests of the
                                            class are in the intake
 Window open time                           Less than P/2 ahead of ``now``
