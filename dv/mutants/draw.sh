@@ -218,6 +218,8 @@ unit_suite = {
     "txw_release": "txw_unit/release",
     "txw_regs":    "txw_unit/regs",
 }
+# Top-level suites hold several modules, and the random one reaches the intake
+unit_module = {"txw_intake": "test_txw_random"}
 
 HEADER = """\
 # Deliberate test bugs. Every row is a one-line fault that is applied to a
@@ -458,7 +460,8 @@ for offset, (unit, path, number, kind, text, (operator, new)) in enumerate(picke
     rows.append({
         "id": f"M{first + offset:02d}", "unit": unit, "file": path, "line": number,
         "class": kind, "operator": operator, "old": text, "new": new,
-        "suite": suite, "module": spec["modules"][0], "result": "-", "note": "-",
+        "suite": suite, "module": unit_module.get(unit, spec["modules"][0]),
+        "result": "-", "note": "-",
     })
 
 with open(table, "w") as out:
