@@ -1,0 +1,150 @@
+===============================================
+Reuss-FHC Transmit-Window Scheduler Test Plan
+===============================================
+
+1 Testbench
+===========
+
+The scheduler is verified by cocotb testbenches that drive the ports of
+``fhc_txw_top`` and check every result against the Python model in
+``dv/model/txw_model.py``. The model is written from the scheduler
+specification and never reads the RTL. It holds a time model, which derives
+alignment cycles, lock, the linear and hierarchical time, time jumps and
+holdover from the logged PPS edges and register writes, and a scoreboard,
+which classifies every transferred request, computes its target, open and
+close times and checks the release stream and the counters against them.
+
+Three top-level suites run on both simulators. ``txw_top`` uses the default
+configuration, ``txw_scaled`` a configuration with short symbols and a
+second of 18,240 cycles for PPS, holdover, wrap and long-disable cases, and
+``txw_small`` two classes with a queue depth of 8. The timer, the class
+queue, the release unit and the registers also have unit suites under
+``dv/tests/txw_unit``, each checked by its own model written from the
+specification. ``txw_gls`` runs the synthesized netlist (``make gls
+TOP=fhc_txw_top``).
+
+2 Features and tests
+====================
+
+The table below lists each feature with the suite and modules that
+exercise it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Feature
+     - Suite
+     - Modules
+   * - Register map, reset values, unmapped addresses, access in the first
+       cycle after reset
+     - txw_top, txw_small, txw_unit/regs
+     - ``test_txw_regs``, ``test_txw_small``, ``test_txw_regs`` (unit)
+   * - PPS alignment latency, frame numbering, lock
+     - txw_scaled, txw_unit/timer
+     - ``test_txw_time``: ``test_pps_latency``; ``test_txw_timer``
+   * - Zero drift and symbol ticks on the table cycles
+     - txw_scaled, txw_unit/timer
+     - ``test_txw_time``: ``test_zero_drift``, ``test_sfn_wrap``
+   * - Tolerance band, time jump, seconds step
+     - txw_scaled
+     - ``test_txw_time``: ``test_pps_jitter``, ``test_time_step``;
+       ``test_txw_seconds``
+   * - Holdover and resynchronization
+     - txw_scaled
+     - ``test_txw_time``: ``test_holdover``, ``test_resync``
+   * - Exact opening, burst rate, intake rate
+     - txw_top, txw_unit/release
+     - ``test_txw_release``: ``test_exact_opening``,
+       ``test_burst_and_intake``
+   * - Late policies and deadline order
+     - txw_top, txw_unit/release
+     - ``test_txw_release``: ``test_late_send_ranks_first``,
+       ``test_late_drop_and_send``
+   * - Long disable with requests queued
+     - txw_scaled, txw_unit/release
+     - ``test_txw_disable``: ``test_disabled_seconds``
+   * - Invalid, order and unlocked drops
+     - txw_top
+     - ``test_txw_release``: ``test_intake_drops``
+   * - Flush at every offset around a release
+     - txw_top
+     - ``test_txw_flush``: ``test_flush_offsets``
+   * - Enable, idle, status and counter rules
+     - txw_top
+     - ``test_txw_release``: ``test_enable_toggles``; ``test_txw_status``
+   * - Integrity under 50% backpressure, flushes and enable toggles
+     - txw_top, txw_small
+     - ``test_txw_random``: ``test_random_integrity``; ``test_txw_small``
+   * - Reset in mid-traffic
+     - txw_top
+     - ``test_txw_random``: ``test_reset_in_traffic``; ``test_txw_status``
+   * - Queue fill, stall and flush
+     - txw_unit/queue, txw_small
+     - ``test_txw_queue``, ``test_txw_small``
+
+3 Coverage
+==========
+
+At least 90% of the line points and 90% of the branch points of the files
+of ``rtl/fhc_txw.f`` other than the package must be hit, and every cover
+point of Section 4 must be hit. ``make coverage`` measures the scheduler
+with the engine, each over its own file list, suites and exclusions
+(``dv/cover/txw_exclusions.txt``), in the way the engine's test plan
+describes.
+
+4 Cover points
+==============
+
+The cover points are ``cover property`` statements in
+``dv/cover/fhc_txw_cover.sv``, bound into ``fhc_txw_top`` on its ports and
+on the nets that join its units. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Meaning
+   * - ``c_release_on_time``
+     - A request taken with the late flag clear
+   * - ``c_release_late``
+     - A request taken with the late flag set
+   * - ``c_release_back_to_back``
+     - Two requests of one class taken in consecutive cycles
+   * - ``c_release_held``
+     - A presented request held by TREADY low
+   * - ``c_four_heads``
+     - Every class queue shows a head while releases are allowed
+   * - ``c_drop_late_policy``
+     - A late head dropped by its class's policy
+   * - ``c_drop_late_disabled``
+     - A late head dropped while CTRL.ENABLE is clear
+   * - ``c_drop_late_while_held``
+     - A late head dropped while the output holds a beat
+   * - ``c_drop_invalid``, ``c_drop_order``, ``c_drop_unlocked``
+     - Each intake drop
+   * - ``c_queue_full_stall``
+     - The request stream stalled by a full queue
+   * - ``c_queue_full_pop``
+     - A full queue releasing its head
+   * - ``c_flush_register``, ``c_flush_resync``, ``c_flush_time_jump``
+     - Each source of a flush
+   * - ``c_flush_queued``
+     - A flush with requests queued
+   * - ``c_flush_intake_busy``
+     - A flush with requests in the intake
+   * - ``c_flush_output_held``
+     - A flush while the output holds a beat
+   * - ``c_lock``
+     - LOCKED rising
+   * - ``c_pps_error_absorbed``
+     - A nonzero phase error within the tolerance
+   * - ``c_holdover``
+     - Entry into holdover
+   * - ``c_holdover_release``
+     - A release during holdover
+   * - ``c_sfn_wrap``
+     - The linear time wrapping at P
+   * - ``c_irq``
+     - The interrupt asserted
