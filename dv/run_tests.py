@@ -5,7 +5,9 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import json
+import multiprocessing
 import os
 import pathlib
 import shutil
@@ -17,6 +19,11 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SUITES = ROOT / "dv" / "tests"
 SEED = 20261220
 KNOWN = ROOT / "dv" / "known_failures.txt"
+
+# Verilator model builds. One compile job of the fhc_top model with coverage
+# peaks near 0.3 GiB, so each job is given 0.5 GiB.
+COMPILE_JOBS    = 2
+COMPILE_JOB_GIB = 0.5
 
 
 # =============================================================================
@@ -108,6 +115,39 @@ def netlist_sources():
 
 
 # =============================================================================
+# Build slots
+# =============================================================================
+
+# Parallel model builds are bounded by the memory that is free at the start,
+# to keep a machine with many cores and little memory out of swap. Each
+# worker takes the shared semaphore from the pool initializer.
+BUILD_SLOTS = contextlib.nullcontext()
+
+
+def available_gib():
+    try:
+        for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    except (OSError, ValueError, IndexError):
+        pass
+    return None
+
+
+def build_slots(jobs):
+    gib = available_gib()
+    if gib is None:
+        return 1, "free memory unknown"
+    slots = int(gib // (COMPILE_JOBS * COMPILE_JOB_GIB))
+    return max(1, min(jobs, slots)), f"{gib:.1f} GiB free"
+
+
+def use_build_slots(semaphore):
+    global BUILD_SLOTS
+    BUILD_SLOTS = semaphore
+
+
+# =============================================================================
 # Simulators
 # =============================================================================
 
@@ -141,26 +181,32 @@ def run_team_sim(suite, module, build, log, sim="sim"):
     return result.returncode, work / "results.xml"
 
 
-def run_verilator(suite, module, build, log, runners):
-    from cocotb_tools.runner import get_runner
+# Verilation runs on one thread. With more than one verilate job, Verilator
+# 5.052 stopped with an internal fault in about 1% of the builds of fhc_top
+# (4 of 300) and never in 360 builds on one, so only the C++ compile runs in
+# parallel.
+def build_verilator(suite, build):
+    import cocotb_tools.runner
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = COMPILE_JOBS
+    runner = cocotb_tools.runner.get_runner("verilator")
+    args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+            "--x-assign", "unique", "--x-initial", "unique",
+            "-O2", "--verilate-jobs", "1", "--build-jobs", str(COMPILE_JOBS)]
+    if os.environ.get("FHC_COVERAGE"):
+        args += ["--coverage-line", "--coverage-user"]
+    with BUILD_SLOTS:
+        runner.build(sources=expand_sources(suite["sources"]),
+                     hdl_toplevel=suite["toplevel"], build_dir=str(build / "verilator"),
+                     build_args=args, always=True)
+    return runner
+
+
+def run_verilator(suite, module, build, log, runner):
     # The runner hands sys.path, not PYTHONPATH, to the simulated Python.
     for path in (str(suite["dir"]), str(ROOT / "dv")):
         if path in sys.path:
             sys.path.remove(path)
         sys.path.insert(0, path)
-    build_dir = build / "verilator"
-    runner = runners.get("verilator")
-    if runner is None:
-        runner = get_runner("verilator")
-        args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                "--x-assign", "unique", "--x-initial", "unique",
-                "-O2", "-j", "2"]
-        if os.environ.get("FHC_COVERAGE"):
-            args += ["--coverage-line", "--coverage-user"]
-        runner.build(sources=expand_sources(suite["sources"]),
-                     hdl_toplevel=suite["toplevel"], build_dir=str(build_dir),
-                     build_args=args, always=True)
-        runners["verilator"] = runner
     test_dir = build / ("verilator_" + module)
     test_dir.mkdir(parents=True, exist_ok=True)
     os.environ.update({k: v for k, v in environment(suite).items()
@@ -171,7 +217,7 @@ def run_verilator(suite, module, build, log, runners):
     code = 0
     try:
         runner.test(hdl_toplevel=suite["toplevel"], test_module=module,
-                    build_dir=str(build_dir), test_dir=str(test_dir),
+                    build_dir=str(build / "verilator"), test_dir=str(test_dir),
                     results_xml=str(xml),
                     plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"])
     except Exception as error:  # a failed run is read back from the results file
@@ -205,19 +251,33 @@ def run_suite_sim(suite, sim, out_root):
 
 def run_modules(suite, sim, build, log, lines):
     total_pass = total_fail = 0
-    runners = {}
+
+    # One Verilator model serves every module of the suite. A model that
+    # fails to build fails each module and is not built again.
+    runner = None
+    built = sim in TEAM_HOOKS
+    if not built:
+        try:
+            runner = build_verilator(suite, build)
+            built = True
+        except Exception as error:
+            print(f"runner: model build failed: {error}", file=log, flush=True)
+
     for module in suite["modules"]:
         try:
             if sim in TEAM_HOOKS:
                 code, xml = run_team_sim(suite, module, build, log, sim)
+            elif built:
+                code, xml = run_verilator(suite, module, build, log, runner)
             else:
-                code, xml = run_verilator(suite, module, build, log, runners)
+                code, xml = 1, build / "missing.xml"
         except Exception as error:
             print(f"runner: {error}", file=log)
             code, xml = 1, build / "missing.xml"
         result = read_results(xml)
         if result is None:
-            lines.append(f"FAIL {suite['name']} {sim} {module}: no results (exit {code})")
+            cause = f"exit {code}" if built else "model build failed"
+            lines.append(f"FAIL {suite['name']} {sim} {module}: no results ({cause})")
             total_fail += 1
             continue
         passed, failed, names = result
@@ -256,6 +316,8 @@ def main():
     parser.add_argument("--sims", default="sim,verilator")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--out", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--builds", type=int, default=0,
+                        help="Verilator model builds at once, default set by free memory")
     options = parser.parse_args()
 
     suites = load_suites(options.suites)
@@ -265,9 +327,22 @@ def main():
         return 1
     wanted = options.sims.split(",")
     jobs = [(s, sim) for s in suites for sim in s.get("sims", ["sim"]) if sim in wanted]
-    out_root = pathlib.Path(options.out)
+    out_root = pathlib.Path(options.out).resolve()
     total_pass = total_fail = 0
-    with concurrent.futures.ProcessPoolExecutor(max_workers=options.jobs, max_tasks_per_child=1) as pool:
+
+    if options.builds > 0:
+        builds, reason = options.builds, "set by --builds"
+    else:
+        builds, reason = build_slots(options.jobs)
+    if any(sim == "verilator" for _, sim in jobs):
+        print(f"model builds: at most {builds} at once ({reason})", flush=True)
+
+    context = multiprocessing.get_context("spawn")
+    semaphore = context.BoundedSemaphore(builds)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=options.jobs, mp_context=context,
+                                                initializer=use_build_slots,
+                                                initargs=(semaphore,),
+                                                max_tasks_per_child=1) as pool:
         futures = [pool.submit(run_suite_sim, s, sim, out_root) for s, sim in jobs]
         for future in futures:
             passed, failed, lines = future.result()
