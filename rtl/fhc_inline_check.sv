@@ -401,8 +401,9 @@ module fhc_inline_check
 
   // The sum pipeline has no reset, so only PRB sums that reach a result count
   a_sig_no_over :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    res_valid |-> !$past(sig_energy_over, COMPARE_STAGES))
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !$past(
+      sig_energy_over, COMPARE_STAGES
+  ))
   else $error("signal energy flagged out of bound");
 `endif
 

@@ -8,44 +8,44 @@ package fhc_pkg;
   // Interface sizes
   // ===========================================================================
 
-  localparam int unsigned COMP_W        = 16;
-  localparam int unsigned BEAT_COMPS    = 12;
-  localparam int unsigned PRB_COMPS     = 24;
-  localparam int unsigned IQ_DATA_W     = BEAT_COMPS * COMP_W;
-  localparam int unsigned IQ_TAG_W      = 4;
-  localparam int unsigned IQ_USER_W     = 1 + IQ_TAG_W;
-  localparam int unsigned DESC_DATA_W   = 96;
-  localparam int unsigned EGRESS_BYTES  = 32;
+  localparam int unsigned COMP_W = 16;
+  localparam int unsigned BEAT_COMPS = 12;
+  localparam int unsigned PRB_COMPS = 24;
+  localparam int unsigned IQ_DATA_W = BEAT_COMPS * COMP_W;
+  localparam int unsigned IQ_TAG_W = 4;
+  localparam int unsigned IQ_USER_W = 1 + IQ_TAG_W;
+  localparam int unsigned DESC_DATA_W = 96;
+  localparam int unsigned EGRESS_BYTES = 32;
   localparam int unsigned EGRESS_DATA_W = 8 * EGRESS_BYTES;
-  localparam int unsigned APB_ADDR_W    = 12;
-  localparam int unsigned APB_DATA_W    = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
   // ===========================================================================
   // Field widths
   // ===========================================================================
 
-  localparam int unsigned NUM_STREAMS  = 16;
-  localparam int unsigned STREAM_W     = 4;
-  localparam int unsigned PRB_W        = 9;
-  localparam int unsigned MASK_W       = 7;
-  localparam int unsigned QAM_W        = 3;
-  localparam int unsigned STEP_W       = 16;
-  localparam int unsigned RECIP_W      = 17;
+  localparam int unsigned NUM_STREAMS = 16;
+  localparam int unsigned STREAM_W = 4;
+  localparam int unsigned PRB_W = 9;
+  localparam int unsigned MASK_W = 7;
+  localparam int unsigned QAM_W = 3;
+  localparam int unsigned STEP_W = 16;
+  localparam int unsigned RECIP_W = 17;
   localparam int unsigned RECIP_FRAC_W = 16;
-  localparam int unsigned BUDGET_W     = 5;
-  localparam int unsigned SEQ_W        = 10;
-  localparam int unsigned EXP_W        = 4;
-  localparam int unsigned SHIFT_W      = 4;
-  localparam int unsigned MOD_IDX_W    = 5;
-  localparam int unsigned TIMEOUT_W    = 8;
+  localparam int unsigned BUDGET_W = 5;
+  localparam int unsigned SEQ_W = 10;
+  localparam int unsigned EXP_W = 4;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned MOD_IDX_W = 5;
+  localparam int unsigned TIMEOUT_W = 8;
 
-  localparam int unsigned NUM_BFP      = 4;
-  localparam int unsigned MU8_W        = 8;
-  localparam int unsigned MU10_W       = 10;
-  localparam int unsigned NUM_CAND     = 8;
+  localparam int unsigned NUM_BFP = 4;
+  localparam int unsigned MU8_W = 8;
+  localparam int unsigned MU10_W = 10;
+  localparam int unsigned NUM_CAND = 8;
   localparam int unsigned NUM_COMP_CAND = 7;
   localparam int unsigned NUM_ERR_CAND = 6;
-  localparam int unsigned NUM_STAT     = 5;
+  localparam int unsigned NUM_STAT = 5;
 
   localparam int unsigned SIG_ENERGY_W = 35;
   localparam int unsigned ERR_ENERGY_W = 36;
@@ -54,11 +54,11 @@ package fhc_pkg;
   // Egress record
   // ===========================================================================
 
-  localparam int unsigned SEC_HDR_BYTES    = 6;
+  localparam int unsigned SEC_HDR_BYTES = 6;
   localparam int unsigned MAX_RECORD_BYTES = 55;
-  localparam int unsigned RECORD_LEN_W     = 6;
-  localparam int unsigned KEEP_COUNT_W     = 6;
-  localparam int unsigned RESERVE_W        = 2;
+  localparam int unsigned RECORD_LEN_W = 6;
+  localparam int unsigned KEEP_COUNT_W = 6;
+  localparam int unsigned RESERVE_W = 2;
 
   // ===========================================================================
   // Fixed unit latencies
@@ -66,7 +66,7 @@ package fhc_pkg;
 
   // Encoder outputs follow the exponent unit's beat by ENC_LATENCY cycles,
   // and the check result follows the encoders' beat B by CHECK_LATENCY.
-  localparam int unsigned ENC_LATENCY   = 3;
+  localparam int unsigned ENC_LATENCY = 3;
   localparam int unsigned CHECK_LATENCY = 9;
 
   // ===========================================================================
@@ -84,17 +84,17 @@ package fhc_pkg;
   } fhc_cfg_t;
 
   localparam fhc_cfg_t FHC_CFG_DEFAULT = '{
-    prb_limit:           273,
-    desc_fifo_depth:     8,
-    egress_fifo_depth:   64,
-    flush_timeout_reset: 8,
-    budget_reset:        12,
-    global_enable_reset: 1,
-    stream_enable_reset: 1
+      prb_limit: 273,
+      desc_fifo_depth: 8,
+      egress_fifo_depth: 64,
+      flush_timeout_reset: 8,
+      budget_reset: 12,
+      global_enable_reset: 1,
+      stream_enable_reset: 1
   };
 
   localparam int unsigned FIFO_LEVEL_W = 7;
-  localparam int unsigned RESERVED_W   = 8;
+  localparam int unsigned RESERVED_W = 8;
 
   // ===========================================================================
   // Candidates, methods and statistics
@@ -133,10 +133,10 @@ package fhc_pkg;
   } fhc_stat_e;
 
   // Error energy slots, in mask order without modulation compression
-  localparam int unsigned ERR_BFP8  = 0;
-  localparam int unsigned ERR_MU8   = 1;
-  localparam int unsigned ERR_BFP9  = 2;
-  localparam int unsigned ERR_MU10  = 3;
+  localparam int unsigned ERR_BFP8 = 0;
+  localparam int unsigned ERR_MU8 = 1;
+  localparam int unsigned ERR_BFP9 = 2;
+  localparam int unsigned ERR_MU10 = 3;
   localparam int unsigned ERR_BFP12 = 4;
   localparam int unsigned ERR_BFP14 = 5;
 
@@ -198,18 +198,18 @@ package fhc_pkg;
 
   // PRB exponent to the encoders
   typedef struct packed {
-    fhc_beat_t                        beat;
-    logic [NUM_BFP-1:0][EXP_W-1:0]    bfp_exp;
-    logic [SHIFT_W-1:0]               mu_shift;
+    fhc_beat_t                     beat;
+    logic [NUM_BFP-1:0][EXP_W-1:0] bfp_exp;
+    logic [SHIFT_W-1:0]            mu_shift;
   } fhc_exp_beat_t;
 
   // Block-floating-point bank output
   typedef struct packed {
-    fhc_exp_beat_t                   ctx;
-    logic [BEAT_COMPS-1:0][13:0]     mant14;
-    logic [BEAT_COMPS-1:0][11:0]     mant12;
-    logic [BEAT_COMPS-1:0][8:0]      mant9;
-    logic [BEAT_COMPS-1:0][7:0]      mant8;
+    fhc_exp_beat_t               ctx;
+    logic [BEAT_COMPS-1:0][13:0] mant14;
+    logic [BEAT_COMPS-1:0][11:0] mant12;
+    logic [BEAT_COMPS-1:0][8:0]  mant9;
+    logic [BEAT_COMPS-1:0][7:0]  mant8;
   } fhc_bfp_beat_t;
 
   // Mu-law encoder output: sign, 3-bit segment, mantissa
@@ -226,10 +226,10 @@ package fhc_pkg;
 
   // Inline check result, one per PRB
   typedef struct packed {
-    fhc_exp_beat_t                                ctx;
-    logic [NUM_COMP_CAND-1:0]                     pass;
-    logic [SIG_ENERGY_W-1:0]                      sig_energy;
-    logic [NUM_ERR_CAND-1:0][ERR_ENERGY_W-1:0]    err_energy;
+    fhc_exp_beat_t                             ctx;
+    logic [NUM_COMP_CAND-1:0]                  pass;
+    logic [SIG_ENERGY_W-1:0]                   sig_energy;
+    logic [NUM_ERR_CAND-1:0][ERR_ENERGY_W-1:0] err_energy;
   } fhc_check_res_t;
 
   // ===========================================================================
@@ -268,7 +268,9 @@ package fhc_pkg;
   // Egress FIFO beats reserved for a PRB by its place in the section
   function automatic logic [RESERVE_W-1:0] fhc_reserve_beats(input logic sec_first,
                                                              input logic sec_last);
-    case ({sec_first, sec_last})
+    case ({
+      sec_first, sec_last
+    })
       2'b10:   return 2'd1;
       2'b00:   return 2'd2;
       2'b01:   return 2'd3;

@@ -5,28 +5,28 @@
 module fhc_regs
   import fhc_pkg::*;
 #(
-  parameter fhc_cfg_t CFG        = FHC_CFG_DEFAULT,
-  parameter type      ctrl_t     = fhc_ctrl_t,
-  parameter type      err_evt_t  = fhc_err_evt_t,
-  parameter type      stat_evt_t = fhc_stat_evt_t
+    parameter fhc_cfg_t CFG        = FHC_CFG_DEFAULT,
+    parameter type      ctrl_t     = fhc_ctrl_t,
+    parameter type      err_evt_t  = fhc_err_evt_t,
+    parameter type      stat_evt_t = fhc_stat_evt_t
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  logic                         apb_psel,
-  input  logic                         apb_penable,
-  input  logic                         apb_pwrite,
-  input  logic      [  APB_ADDR_W-1:0] apb_paddr,
-  input  logic      [  APB_DATA_W-1:0] apb_pwdata,
-  input  logic      [APB_DATA_W/8-1:0] apb_pstrb,
-  input  logic      [             2:0] apb_pprot,
-  output logic      [  APB_DATA_W-1:0] apb_prdata,
-  output logic                         apb_pready,
-  output logic                         apb_pslverr,
-  output ctrl_t                        ctrl,
-  input  err_evt_t                     err_evt,
-  input  stat_evt_t                    stat_evt,
-  input  logic                         idle,
-  output logic                         irq
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         apb_psel,
+    input  logic                         apb_penable,
+    input  logic                         apb_pwrite,
+    input  logic      [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic      [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic      [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic      [             2:0] apb_pprot,
+    output logic      [  APB_DATA_W-1:0] apb_prdata,
+    output logic                         apb_pready,
+    output logic                         apb_pslverr,
+    output ctrl_t                        ctrl,
+    input  err_evt_t                     err_evt,
+    input  stat_evt_t                    stat_evt,
+    input  logic                         idle,
+    output logic                         irq
 );
 
   // ===========================================================================
@@ -89,25 +89,25 @@ module fhc_regs
   logic [     STREAM_W-1:0] stat_stream;
   logic [STAT_STRIDE_W-1:0] stat_category;
 
-  assign word        = apb_paddr[APB_ADDR_W-1:2];
-  assign err_offset  = word - WORD_ERR_BASE;
-  assign cfg_offset  = word - WORD_CFG_BASE;
+  assign word = apb_paddr[APB_ADDR_W-1:2];
+  assign err_offset = word - WORD_ERR_BASE;
+  assign cfg_offset = word - WORD_CFG_BASE;
   assign stat_offset = word - WORD_STAT_BASE;
 
-  assign err_index     = err_offset[2:0];
-  assign cfg_index     = cfg_offset[STREAM_W-1:0];
+  assign err_index = err_offset[2:0];
+  assign cfg_index = cfg_offset[STREAM_W-1:0];
   assign stat_category = stat_offset[STAT_STRIDE_W-1:0];
-  assign stat_stream   = stat_offset[STAT_STRIDE_W+:STREAM_W];
+  assign stat_stream = stat_offset[STAT_STRIDE_W+:STREAM_W];
 
-  assign hit_id         = word == WORD_ID;
-  assign hit_version    = word == WORD_VERSION;
-  assign hit_ctrl       = word == WORD_CTRL;
-  assign hit_status     = word == WORD_STATUS;
+  assign hit_id = word == WORD_ID;
+  assign hit_version = word == WORD_VERSION;
+  assign hit_ctrl = word == WORD_CTRL;
+  assign hit_status = word == WORD_STATUS;
   assign hit_irq_enable = word == WORD_IRQ_ENABLE;
-  assign hit_err        = word >= WORD_ERR_BASE && err_offset < WORD_W'(NUM_ERR);
-  assign hit_cfg        = word >= WORD_CFG_BASE && cfg_offset < WORD_W'(NUM_STREAMS);
-  assign stat_range     = word >= WORD_STAT_BASE && stat_offset < WORD_W'(STAT_WORDS);
-  assign hit_stat       = stat_range && stat_category < STAT_STRIDE_W'(NUM_STAT);
+  assign hit_err = word >= WORD_ERR_BASE && err_offset < WORD_W'(NUM_ERR);
+  assign hit_cfg = word >= WORD_CFG_BASE && cfg_offset < WORD_W'(NUM_STREAMS);
+  assign stat_range = word >= WORD_STAT_BASE && stat_offset < WORD_W'(STAT_WORDS);
+  assign hit_stat = stat_range && stat_category < STAT_STRIDE_W'(NUM_STAT);
 
   assign mapped = |{hit_id, hit_version, hit_ctrl, hit_status, hit_irq_enable, hit_err, hit_cfg,
                     hit_stat};
@@ -127,7 +127,7 @@ module fhc_regs
   assign read_access  = access & ~apb_pwrite;
 
   // Counter reads take one wait state, in which the counter mux is registered
-  assign stat_wait = read_access & hit_stat & ~stat_pending_q;
+  assign stat_wait    = read_access & hit_stat & ~stat_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
