@@ -7,7 +7,11 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 packer/packer.sby:prove_small \
                 packer/packer.sby:prove_bytes \
                 packer/packer.sby:bmc \
-                packer/packer.sby:cover
+                packer/packer.sby:cover \
+                credit/credit.sby:prove \
+                credit/credit.sby:prove_odd \
+                credit/credit.sby:prove_full \
+                credit/credit.sby:cover
 
 FORMAL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUT   := $(abspath $(FORMAL_DIR))
