@@ -14,13 +14,39 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-RTL_LIST = ROOT / "rtl" / "fhc.f"
-PACKAGE = "rtl/fhc_pkg.sv"
-BIND_SOURCE = "dv/cover/fhc_cover.sv"
-EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 SUITES = ROOT / "dv" / "tests"
-TOP = "fhc_top"
 TARGET = 90.0
+
+# Each block is measured over its own file list, suites, cover points and
+# exclusions. A suite belongs to the block whose package it compiles.
+BLOCKS = {
+    "engine": {
+        "top":        "fhc_top",
+        "rtl_list":   "rtl/fhc.f",
+        "package":    "rtl/fhc_pkg.sv",
+        "bind":       "dv/cover/fhc_cover.sv",
+        "exclusions": "dv/cover/exclusions.txt",
+    },
+    "txw": {
+        "top":        "fhc_txw_top",
+        "rtl_list":   "rtl/fhc_txw.f",
+        "package":    "rtl/fhc_txw_pkg.sv",
+        "bind":       "dv/cover/fhc_txw_cover.sv",
+        "exclusions": "dv/cover/txw_exclusions.txt",
+    },
+}
+
+RTL_LIST = PACKAGE = BIND_SOURCE = EXCLUSIONS = TOP = None
+
+
+def select_block(name):
+    global RTL_LIST, PACKAGE, BIND_SOURCE, EXCLUSIONS, TOP
+    block = BLOCKS[name]
+    RTL_LIST = ROOT / block["rtl_list"]
+    PACKAGE = block["package"]
+    BIND_SOURCE = block["bind"]
+    EXCLUSIONS = ROOT / block["exclusions"]
+    TOP = block["top"]
 
 COVER_DECL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
@@ -35,6 +61,20 @@ class CoverageError(Exception):
 # Test run
 # =============================================================================
 
+def block_suites():
+    names = []
+    for path in sorted(SUITES.glob("**/suite.json")):
+        spec = json.loads(path.read_text())
+        sources = list(spec["sources"])
+        for entry in spec["sources"]:
+            if entry.endswith(".f"):
+                sources += [line.split("//")[0].strip()
+                            for line in (ROOT / entry).read_text().splitlines()]
+        if PACKAGE in sources:
+            names.append(str(path.parent.relative_to(SUITES)))
+    return names
+
+
 def expected_modules(selected):
     modules = []
     for path in sorted(SUITES.glob("**/suite.json")):
@@ -42,7 +82,7 @@ def expected_modules(selected):
         if selected and not any(name == s or name.startswith(s + "/") for s in selected):
             continue
         spec = json.loads(path.read_text())
-        if "verilator" in spec.get("sims", ["sim"]):
+        if "verilator" in spec.get("sims", ["sim"]) and name in block_suites():
             for module in spec["modules"]:
                 modules.append((name, module))
     return modules
@@ -52,9 +92,10 @@ def run_tests(out, suites, jobs):
     env = dict(os.environ)
     env["FHC_COVERAGE"] = "1"
     env["FHC_BIND_SOURCES"] = BIND_SOURCE
+    env["FHC_BIND_LIST"] = str(RTL_LIST.relative_to(ROOT))
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sims", "verilator",
-               "--out", str(out), "--jobs", str(jobs)] + list(suites)
+               "--out", str(out), "--jobs", str(jobs)] + list(suites or block_suites())
     print("running:", " ".join(command), flush=True)
     return subprocess.run(command, cwd=ROOT, env=env).returncode
 
@@ -323,7 +364,7 @@ def report(points, units, covers, hit_by, cover_exclusions, out):
     for unit in sorted(units):
         members = units[unit]
         unit_rows.append((unit, figures({k: v for k, v in points.items() if k[0] in members})))
-    table("Per unit of fhc_top (files used by the unit)", unit_rows)
+    table(f"Per unit of {TOP} (files used by the unit)", unit_rows)
     total = figures(points)
     table("Total", [("rtl", total)])
 
@@ -356,12 +397,14 @@ def report(points, units, covers, hit_by, cover_exclusions, out):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("suites", nargs="*", help="suite names, default all")
+    parser.add_argument("suites", nargs="*", help="suite names, default all of the block")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--no-run", action="store_true",
                         help="report on the data of an earlier run in --out")
     options = parser.parse_args()
+    select_block(options.block)
 
     out = pathlib.Path(options.out).resolve()
     tests = out / "tests"
@@ -394,8 +437,9 @@ def main():
         covers = cover_counts(points, cover_names)
         hit_by = {}
         for suite, module, path in data:
-            if (SUITES / suite / "suite.json").is_file() and \
-                    json.loads((SUITES / suite / "suite.json").read_text())["toplevel"] == TOP:
+            spec_path = SUITES / suite / "suite.json"
+            if spec_path.is_file() and str(RTL_LIST.relative_to(ROOT)) in \
+                    json.loads(spec_path.read_text())["sources"]:
                 counts = cover_counts(parse_data(path), cover_names, strict=False)
                 for name, count in counts.items():
                     if count:

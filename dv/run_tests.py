@@ -44,12 +44,12 @@ def load_suites(selected):
     return suites
 
 
-# Coverage runs bind the cover points into the top level. FHC_BIND_SOURCES
-# lists the extra files, separated by spaces, for suites whose toplevel is
-# fhc_top only.
+# Coverage runs bind the cover points into a block's top level.
+# FHC_BIND_SOURCES lists the extra files, separated by spaces, for the suites
+# that compile the block's whole file list FHC_BIND_LIST.
 def add_bind_sources(spec):
     extra = os.environ.get("FHC_BIND_SOURCES", "").split()
-    if extra and spec.get("toplevel") == "fhc_top":
+    if extra and os.environ.get("FHC_BIND_LIST") in spec["sources"]:
         spec["sources"] = list(spec["sources"]) + extra
 
 
