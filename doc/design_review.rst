@@ -198,3 +198,124 @@ The cases found while the design was built and integrated are listed below.
        beat's cycle applies, and that in that cycle or while the beat waits
        in the input buffer the order is free.
      - ``top/test_review.py``: ``test_budget_write_at_section_start``
+
+5 Transmit-window scheduler
+===========================
+
+5.1 Plan review
+---------------
+
+The scheduler plan was reviewed before design work by a reviewer who had
+only the requirements and the plan. The faults found, and the fixes now in
+the scheduler specification, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TXW-1
+     - A request that waits more than P/2 reads as a future request. With
+       ENABLE cleared for 6 s, a queued class 0 DROP head is 2,395,309,152
+       cycles past its close, reads as not yet passed, waits another 3.7 s
+       while its full queue stalls every class, then leaves flagged on time.
+     - High
+     - Late heads are handled whenever LOCKED is set, whatever ENABLE and
+       TREADY are, and are dropped while ENABLE is clear. Out-of-order
+       requests are dropped at the intake, a time jump or a resync
+       flushes, and requests that arrive while unlocked are dropped.
+     - ``txw_scaled/test_txw_disable.py``: ``test_disabled_seconds``;
+       ``txw_unit/release`` TXW-1 case
+   * - TXW-2
+     - The one-cycle uncertainty of the asynchronous PPS edge raises
+       TIME_JUMP and steps the timer, which repeats or skips a cycle of air
+       time and lets a looked-ahead release rise a cycle early.
+     - Medium
+     - Phase errors within PPS_TOLERANCE (reset value 1) are recorded only.
+       Jumps are decided from the folded linear difference, never from
+       frame fields.
+     - ``txw_scaled/test_txw_time.py``: ``test_pps_jitter``,
+       ``test_time_step``
+   * - TXW-3
+     - Late SEND heads rank last in the arbiter: a class 0 head closed at
+       990 with now at 1,000 has the largest distance, so 64 on-time class 1
+       heads go first under 50% TREADY and class 0's next request goes late
+       too.
+     - Medium
+     - Close times are ordered among themselves (a before b when
+       (b - a) mod P < P/2), so late heads rank first, oldest first.
+     - ``txw_top/test_txw_release.py``: ``test_late_send_ranks_first``
+   * - TXW-4
+     - The release loop does not fit one cycle: a modulo select, two levels
+       of 32-bit compares across four heads and the pop come to about
+       3.9 ns against 2.713 ns.
+     - Medium
+     - The pairwise order of close times and the window flags are computed
+       ahead for the prefetched entries, so the loop is a select on stored
+       bits.
+     - ``txw_top/test_txw_release.py``: ``test_burst_and_intake``;
+       ``make synth TOP=fhc_txw_top``
+   * - TXW-5
+     - Flush and IDLE miss the release pipeline: a head popped two cycles
+       before its opening still rises on TVALID after a flush, or is
+       dropped uncounted, and a request with symbol 14 in the intake at a
+       flush is counted as flushed.
+     - Low
+     - A flush takes every request not yet presented and counts it in its
+       class. Validity is decided before any count. IDLE includes the
+       release pipeline.
+     - ``txw_top/test_txw_flush.py``: ``test_flush_offsets``
+
+5.2 Findings during design
+--------------------------
+
+The cases found while the scheduler was specified and built are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TD-1
+     - A phase error folded into half a second cannot see a step of the
+       seconds value. With TAI one second ahead at an alignment, the frame
+       to be loaded is 100 frames on, the error folds to 0, nothing is
+       stepped and every release after it is a second off.
+     - High
+     - The phase error is folded into half the SFN period, so a seconds
+       step is a time jump.
+     - ``txw_scaled/test_txw_time.py``: ``test_seconds_step``
+   * - TD-2
+     - A request transferred before a flush but still in the input buffer
+       or intake pipeline is not in any queue, so a flush that empties
+       only the queues lets it through on the new time line.
+     - Medium
+     - Each request carries the flush epoch of its transfer cycle. Every
+       request transferred before the flush cycle is flushed, and the
+       class's order reference is cleared for the requests after it.
+     - ``txw_top/test_txw_flush.py``: ``test_flush_offsets``
+   * - TD-3
+     - With RESYNC written one cycle after the release has chosen a head,
+       that head is presented in the flush cycle while LOCKED already
+       reads 0, against the rule that nothing is presented while unlocked.
+     - Low
+     - The specification makes the flush cycle the one exception: a
+       request chosen in the cycle before may be presented then, and
+       completes.
+     - ``txw_scaled/test_txw_time.py``: ``test_resync``
+   * - TD-4
+     - With TREADY held low for more than P/2, a late head of a LATE_SEND
+       class and the heads behind it read as future requests again.
+     - Low
+     - None in the design. The specification limits TREADY low to under
+       P/2 while a LATE_SEND class holds requests.
+     - None: a limit on the integrator, stated in the specification

@@ -357,8 +357,9 @@ The rules of presentation are:
    transferred at least 16 cycles before that cycle, every earlier request of
    its class was presented or dropped at least 16 cycles before that cycle,
    no other request is presented or eligible in that cycle or in the 16
-   cycles before it, and LOCKED and CTRL.ENABLE have been set throughout
-   those 16 cycles.
+   cycles before it, LOCKED and CTRL.ENABLE have been set throughout those
+   16 cycles, and TREADY of the request stream has not been low since its
+   transfer (Section 3.5).
 4. Order. Within a class, requests are presented in acceptance order, less
    those dropped or flushed. Across classes, among eligible heads the one with
    the earliest close time goes first, with ties to the lower class number.
@@ -371,8 +372,9 @@ The rules of presentation are:
    eligible heads of one class wait back to back, the stream carries one
    request a cycle.
 6. Late entry. A request whose window is already open when it is accepted,
-   with its class queue empty, no other request eligible and the stream
-   empty, is presented within 8 cycles of its transfer.
+   with its class queue empty, no other request eligible, the stream empty
+   and the request stream not stalled by a full queue, is presented within
+   8 cycles of its transfer.
 
 5.3 Late requests
 -----------------

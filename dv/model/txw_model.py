@@ -912,9 +912,15 @@ class TxwScoreboard:
 
     After run(), errors lists every violation, records the requests with
     their verdict and fate, and expected_counters() gives the counter
-    values, with a range where either of two counters is allowed."""
+    values, with a range where either of two counters is allowed.
 
-    def __init__(self, cfg, time_model, registers, transfers, beats, tvalid, tready, end):
+    req_ready, when given, is the request stream's TREADY per cycle. A
+    request can then wait in the intake behind a full queue (3.5) for as
+    long as the stream stalls, and is taken to be in its queue only after
+    TREADY has stayed high for INTAKE_BOUND + 1 cycles."""
+
+    def __init__(self, cfg, time_model, registers, transfers, beats, tvalid, tready, end,
+                 req_ready=None):
         self.cfg = cfg
         self.time = time_model
         self.registers = registers
@@ -933,6 +939,12 @@ class TxwScoreboard:
         self.records = []
         self.errors = []
         self.notes = []
+        self.req_ready = None
+        self._queued = {}
+        if req_ready is not None:
+            self.req_ready = np.zeros(length, dtype=bool)
+            count = min(length, len(req_ready))
+            self.req_ready[:count] = np.asarray(req_ready[:count]) == 1
 
     def error(self, text):
         self.errors.append(text)
@@ -1065,10 +1077,31 @@ class TxwScoreboard:
             return record.flush
         return None
 
+    def queued_by(self, record):
+        """First cycle from which the request is known to be in its queue."""
+        start = record.cycle + INTAKE_BOUND
+        if self.req_ready is None:
+            return start
+        if record.index not in self._queued:
+            run = 0
+            found = NEVER
+            for cycle in range(record.cycle, self.end + 1):
+                run = run + 1 if self.req_ready[cycle] else 0
+                if cycle >= start and run > INTAKE_BOUND:
+                    found = cycle
+                    break
+            self._queued[record.index] = found
+        return self._queued[record.index]
+
+    def stalled(self, record):
+        """Whether the request may have waited in the intake behind a full
+        queue."""
+        return self.queued_by(record) > record.cycle + INTAKE_BOUND
+
     def ready_from(self, record):
         """First cycle from which the request is known to be the head of
         its queue, or None."""
-        start = record.cycle + INTAKE_BOUND
+        start = self.queued_by(record)
         for earlier in self.accepted(record.epoch, record.window_class):
             if earlier.index >= record.index:
                 break
@@ -1274,7 +1307,16 @@ class TxwScoreboard:
             first = opening - OPENING_QUIET
             if first < record.cycle or first < stretch or first < 0 or opening > self.end:
                 continue
+            if self.req_ready is not None and self.stalled(record) and \
+                    self.queued_by(record) > first:
+                continue
             if record.flush is not None and record.flush < opening:
+                continue
+
+            # A request already late at its opening is never presented when
+            # its class drops late requests
+            if record.passed is not None and record.passed <= opening and not \
+                    registers.value("late_send", opening, record.window_class):
                 continue
             if not (self.enable[first:opening + 1].all() and
                     registers.timeline("enable").always(first, opening)):
@@ -1314,6 +1356,8 @@ class TxwScoreboard:
             if last > min(self.end, record.epoch_last):
                 continue
             if record.reached is None or record.reached > transfer:
+                continue
+            if self.req_ready is not None and self.stalled(record):
                 continue
             if record.passed is not None and record.passed <= last:
                 continue

@@ -66,6 +66,10 @@ class TxwEnv:
         self._check_ready_at = None
         self._outputs = {name: getattr(dut, name) for name in RESET_LOW_OUTPUTS}
 
+        # Hand the request stream's TREADY to the scoreboard, for tests
+        # that fill a queue while other requests follow
+        self.intake_stalls = False
+
     # =========================================================================
     # Start, reset and time
     # =========================================================================
@@ -313,9 +317,10 @@ class TxwEnv:
     def scoreboard(self, end=None):
         end = self.cycle if end is None else end
         time = self.time_model(end)
+        req_ready = self.monitor.req_ready[:end + 1] if self.intake_stalls else None
         return TxwScoreboard(self.cfg, time, time.registers, self.source.transfers,
                              self.sink.beats, self.monitor.rel_valid[:end + 1],
-                             self.monitor.rel_ready[:end + 1], end)
+                             self.monitor.rel_ready[:end + 1], end, req_ready)
 
     def check_time(self, end=None):
         """Time outputs of every cycle since the first reset against the model."""
