@@ -293,7 +293,7 @@ below.
      - High
      - The phase error is folded into half the SFN period, so a seconds
        step is a time jump.
-     - ``txw_scaled/test_txw_time.py``: ``test_seconds_step``
+     - ``txw_scaled/test_txw_seconds.py``: ``test_seconds_step``
    * - TD-2
      - A request transferred before a flush but still in the input buffer
        or intake pipeline is not in any queue, so a flush that empties
@@ -311,7 +311,9 @@ below.
      - The specification makes the flush cycle the one exception: a
        request chosen in the cycle before may be presented then, and
        completes.
-     - ``txw_scaled/test_txw_time.py``: ``test_resync``
+     - ``txw_top/test_txw_flush.py``: ``test_flush_offsets`` (the
+       flush-cycle rule with CTRL.FLUSH at every offset);
+       ``txw_scaled/test_txw_time.py``: ``test_resync``
    * - TD-4
      - With TREADY held low for more than P/2, a late head of a LATE_SEND
        class and the heads behind it read as future requests again.
