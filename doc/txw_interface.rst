@@ -543,9 +543,11 @@ one counter the outcome is:
 
 A sticky bit that is set by an event in the same cycle as a write 1 to clear
 it stays set. LOCKED, HOLDOVER, IDLE and LEVEL[n] read their value in the
-first cycle of the read's access phase. LEVEL[n] is 16 bits wide and counts the requests of class n held in its queue. A
-request enters the count within 4 cycles of its transfer and leaves it at
-most 4 cycles before it is presented or removed.
+first cycle of the read's access phase. LEVEL[n] is 16 bits wide and
+counts the requests of class n held in its queue. A request enters the
+count within 4 cycles of its transfer, or of the end of a stall that holds
+it in the intake (Section 3.5), and leaves it at most 4 cycles before it is
+presented or removed.
 
 7 Reset
 =======
@@ -563,6 +565,11 @@ release.
 
 8 Limits
 ========
+
+The configuration fields are checked at elaboration. ``num_classes`` is 1
+to 4, ``queue_depth`` is 4 to 255 and must be 64 in a build with
+register-file macros (``FHC_RAM_MACROS``), ``sfn_frames`` is a power of two
+up to 1,024, P must be below 2^32, and ``sync_stages`` is at least 2.
 
 The limits that software must keep are listed below. The block does not
 check them.
