@@ -2,7 +2,7 @@
 # mutants.mk : deliberate RTL faults run against the unit tests
 # =============================================================================
 
-MUTANT_JOBS  ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+MUTANT_JOBS  ?= $(shell nproc)
 MUTANT_OUT   ?= build/mutants
 MUTANT_IDS   ?=
 MUTANT_PROOFS = $(basename $(notdir $(wildcard dv/mutants/equiv/*.eqy)))

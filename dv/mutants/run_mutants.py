@@ -59,7 +59,7 @@ def make_copy(row, work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml")
-    for part in ("rtl", "dv"):
+    for part in ("rtl", "dv", "sw"):
         shutil.copytree(ROOT / part, tree / part, ignore=ignore)
     shutil.rmtree(tree / "dv" / "mutants", ignore_errors=True)
 

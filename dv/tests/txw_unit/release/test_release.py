@@ -494,3 +494,45 @@ async def test_random_never_early(dut):
     assert sum(env.counts["dropped_late"]) > 0
     assert sum(env.counts["released_late"]) > 0
     assert sum(env.counts["flushed"]) > 0
+
+
+# =============================================================================
+# Heads held across the middle of the period
+# =============================================================================
+
+
+@cocotb.test()
+async def test_heads_across_half_period(dut):
+    """Heads that wait while now passes P/2 keep their windows: a head whose
+    window opens after P/2 and an on-time head behind a held beat are neither
+    dropped nor flagged late, and each goes on time."""
+    env = await start_env(dut, 15)
+    half = env.period // 2
+    for lead in (20, 35):
+        await settle_time(env, half - lead - 20)
+        env.tready_prob = 0.0
+
+        # Class 1 is presented first and held, class 3 waits behind it, and
+        # class 0 waits for a window that opens after P/2
+        now = env.now
+        held = env.request(1, now - 20, half + 50)
+        blocked = env.request(3, now - 10, half + 300)
+        waiting = [env.request(0, half + 100, half + 200) for _ in range(2)]
+        passed = await env.run_until(lambda: env.now == half + 20, lead + 100)
+        assert passed, f"lead {lead}: now {env.now} never reached P/2 + 20"
+        assert held.shown_at is not None and blocked.outcome is None, (
+            f"lead {lead}: held shown {held.shown_at}, blocked {blocked.outcome}"
+        )
+        assert [entry.outcome for entry in waiting] == [None, None], (
+            f"lead {lead}: waiting heads {[entry.outcome for entry in waiting]}"
+        )
+
+        env.tready_prob = 1.0
+        await env.drain()
+        outcomes = [entry.outcome for entry in [held, blocked] + waiting]
+        assert outcomes == ["released"] * 4, f"lead {lead}: outcomes {outcomes}"
+        shown = [s.now for s in env.presented if s.entry in waiting]
+        assert shown == [half + 100, half + 101], f"lead {lead}: waiting heads shown at {shown}"
+    env.report()
+    assert all(s.tuser == 0 for s in env.presented)
+    assert env.counts["released"] == [4, 2, 0, 2]
