@@ -6,6 +6,8 @@ PNR_TOOLS_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 PNR_THREADS    ?= $(JOBS)
 
-# Synthesis, layout, sign-off figures and equivalence of unit $*
-PNR_CMD         = $(PNR_TOOLS_DIR)/pnr.sh $* $(PNR_DIR)/$* $(PNR_THREADS)
+# Synthesis, layout, sign-off figures and equivalence of unit $*, from the
+# file list, constraints and layout settings of the calling make
+PNR_CMD         = RTL_LIST=$(RTL_LIST) SDC=$(SDC) PNR_CONFIG=$(PNR_CONFIG) \
+                  $(PNR_TOOLS_DIR)/pnr.sh $* $(PNR_DIR)/$* $(PNR_THREADS)
 PNR_REPORT_CMD  = python3 $(PNR_TOOLS_DIR)/pnr_report.py $(PNR_DIR) $(PNR_UNITS)

@@ -6,7 +6,7 @@
 set -u -o pipefail
 
 if [ $# -lt 2 ]; then
-  echo "usage: pnr.sh UNIT OUT_DIR [THREADS]" >&2
+  echo "usage: [RTL_LIST=F] [SDC=F] [PNR_CONFIG=F] pnr.sh UNIT OUT_DIR [THREADS]" >&2
   exit 2
 fi
 
@@ -49,6 +49,25 @@ fail() {
 rm -rf "$out_dir/synth" "$out_dir/flow" "$out_dir/eq" "$status_file" \
   "$out_dir/signoff.rpt"
 
+# Sources, constraints and layout settings come from the make variables of the
+# same names, with paths from the project root, and default to the engine's
+input_file() {
+  local path=$2
+  [ "${path#/}" != "$path" ] || path=$root/$path
+  if [ ! -f "$path" ]; then
+    echo "pnr.sh: $1 file $path is missing" >&2
+    return 1
+  fi
+  echo "$path"
+}
+
+rtl_list=$(input_file RTL_LIST "${RTL_LIST:-rtl/fhc.f}") || exit 2
+sdc_file=$(input_file SDC "${SDC:-syn/fhc_top.sdc}") || exit 2
+pnr_config=$(input_file PNR_CONFIG "${PNR_CONFIG:-syn/config.mk}") || exit 2
+
+# The flow's make reads the environment, so these names go no further
+unset RTL_LIST SDC PNR_CONFIG
+
 # =============================================================================
 # Synthesis
 # =============================================================================
@@ -56,8 +75,8 @@ rm -rf "$out_dir/synth" "$out_dir/flow" "$out_dir/eq" "$status_file" \
 mkdir -p "$out_dir/synth"
 cd "$root"
 
-gatesyn "$tools_dir/pnr_synth.tcl" "$out_dir/synth/stages" "$unit" rtl/fhc.f \
-  syn/fhc_top.sdc "$out_dir/synth" "$threads" 4096 FHC_RAM_MACROS \
+gatesyn "$tools_dir/pnr_synth.tcl" "$out_dir/synth/stages" "$unit" "$rtl_list" \
+  "$sdc_file" "$out_dir/synth" "$threads" 4096 FHC_RAM_MACROS \
   > "$out_dir/synth/synth.log" 2>&1
 status=$?
 record synth $status
@@ -92,7 +111,7 @@ cp "$out_dir/synth/$unit.v" "$eq_dir/rtl/in/synth.v"
 cp -r "$out_dir/synth/stages" "$eq_dir/rtl/in/stages"
 
 gatesyn ref --top "$unit" "${lib_options[@]}" -D FHC_RAM_MACROS \
-  -o "$eq_dir/rtl/in/ref.v" --findings "$eq_dir/rtl/in/ref.found" -f rtl/fhc.f \
+  -o "$eq_dir/rtl/in/ref.v" --findings "$eq_dir/rtl/in/ref.found" -f "$rtl_list" \
   > "$eq_dir/ref.log" 2>&1
 status=$?
 record reference $status
@@ -130,9 +149,11 @@ rtl_proof=$!
 # The stock flow runs on laypnr, and its synthesis step only copies the netlist
 flow_options=(
   -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk"
-  FHC_UNIT="$unit"
-  FHC_NETLIST="$out_dir/synth/$unit.v"
+  DESIGN_CONFIG="$pnr_config"
+  PNR_UNIT="$unit"
+  PNR_NETLIST="$out_dir/synth/$unit.v"
+  PNR_RTL_LIST="$rtl_list"
+  PNR_SDC="$sdc_file"
   WORK_HOME="$out_dir/flow"
   OPENROAD_EXE="$(command -v laypnr)"
   NUM_CORES="$threads"
@@ -147,8 +168,9 @@ record flow $status
 # Sign-off figures
 # =============================================================================
 
-# Setup and hold at each corner on the extracted parasitics, then cells, die
-# and wiring of the final layout
+# Setup and hold of data paths and recovery and removal of asynchronous set
+# and clear pins at each corner on the extracted parasitics, then the reset
+# pins left untimed, and cells, die and wiring of the final layout
 cat > "$out_dir/signoff.tcl" <<'TCL'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -158,13 +180,43 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set report $::env(SIGNOFF_REPORT)
 close [open $report w]
+set check_kinds {
+  setup     -max_delay
+  hold      -min_delay
+  recovery  -recovery
+  removal   -removal
+}
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
+  foreach {check option} $check_kinds {
     set channel [open $report a]
     puts $channel "== $check $corner"
     close $channel
-    report_checks -corner $corner -path_delay $delay -format end -group_count 1 \
-      -digits 2 >> $report
+    report_check_types -scenes $corner $option -format end -digits 2 \
+      -no_line_splits >> $report
+  }
+}
+
+# A set or clear pin fed from a port or a register must have both checks. Pins
+# tied to a constant have no path and are left out.
+set reset_pins 0
+set untimed_reset_pins 0
+foreach pin [all_registers -async_pins] {
+  set live 0
+  foreach start [get_fanin -to $pin -startpoints_only] {
+    if {[get_property $start is_port] || [get_property $start is_register_clock]} {
+      set live 1
+      break
+    }
+  }
+  if {!$live} {
+    continue
+  }
+  incr reset_pins
+  set late  [get_property $pin slack_max]
+  set early [get_property $pin slack_min]
+  if {![string is double -strict $late] || ![string is double -strict $early]
+      || $late > 1e29 || $early > 1e29} {
+    incr untimed_reset_pins
   }
 }
 
@@ -199,6 +251,8 @@ set die_area [expr {double([$die dx]) * [$die dy] / $units / $units}]
 
 set channel [open $report a]
 puts $channel "== figures"
+puts $channel "reset_pins $reset_pins"
+puts $channel "untimed_reset_pins $untimed_reset_pins"
 puts $channel "cells $cells"
 puts $channel "macros $macros"
 puts $channel "die_area $die_area"

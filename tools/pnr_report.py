@@ -10,13 +10,32 @@ from pathlib import Path
 
 STEPS = ("synth", "flow", "signoff", "reference", "equivalence")
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
-FIGURES = ("cells", "macros", "die_area", "unrouted_nets", "wiring_faults")
+CHECKS = ("setup", "hold", "recovery", "removal")
+FIGURES = ("reset_pins", "untimed_reset_pins", "cells", "macros", "die_area",
+           "unrouted_nets", "wiring_faults")
+
+# Late checks come under max_delay/setup headings and early ones under
+# min_delay/hold, whatever the path group
+CHECK_SIDE = {
+    "setup": "max_delay/setup",
+    "hold": "min_delay/hold",
+    "recovery": "max_delay/setup",
+    "removal": "min_delay/hold",
+}
 
 # RTL against the synthesized netlist, then that against the routed one
 PROOFS = ("rtl", "route")
 
 SLACK_LINE = re.compile(r"\s(-?\d+(?:\.\d+)?)\s+\((?:MET|VIOLATED)\)\s*$")
+GROUP_LINE = re.compile(r"^(max_delay/setup|min_delay/hold) group \S+$")
+
+# Lines of an end-format check report that carry no figure
+HEADER_LINES = (
+    re.compile(r"^\s*Required\s+Actual\s*$"),
+    re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack\s*$"),
+    re.compile(r"^-+$"),
+    re.compile(r"^\[WARNING [A-Z]+-\d+\]"),
+)
 
 
 class Missing(Exception):
@@ -60,10 +79,7 @@ def read_signoff(unit_dir):
             lines = sections.get(f"{check} {corner}")
             if lines is None:
                 raise Missing(f"{path}: no {check} section at corner {corner}")
-            values = [float(match.group(1)) for match in map(SLACK_LINE.search, lines) if match]
-            if not values:
-                raise Missing(f"{path}: no {check} slack at corner {corner}")
-            slacks[(check, corner)] = min(values)
+            slacks[(check, corner)] = read_check(path, check, corner, lines)
 
     figures = {}
     for line in sections.get("figures", []):
@@ -78,6 +94,25 @@ def read_signoff(unit_dir):
     except ValueError as error:
         raise Missing(f"{path}: {error}")
     return slacks, figures
+
+
+def read_check(path, check, corner, lines):
+    values = []
+    for line in lines:
+        if not line.strip() or any(pattern.search(line) for pattern in HEADER_LINES):
+            continue
+        group = GROUP_LINE.match(line)
+        if group:
+            if group.group(1) != CHECK_SIDE[check]:
+                raise Missing(f"{path}: {check} {corner} holds a {group.group(1)} report")
+            continue
+        match = SLACK_LINE.search(line)
+        if not match:
+            raise Missing(f"{path}: {check} {corner}: line not understood: {line.strip()!r}")
+        values.append(float(match.group(1)))
+    if not values:
+        raise Missing(f"{path}: no {check} slack at corner {corner}")
+    return min(values)
 
 
 def read_route_drc(unit_dir, unit):
@@ -141,6 +176,11 @@ def check_unit(build_dir, unit):
             row[f"{check}_{corner}"] = slack
             if slack < 0:
                 faults.append(f"{check} slack {slack:.2f} ps at corner {corner}")
+        if figures["reset_pins"] == 0:
+            faults.append("no asynchronous set or clear pin fed from a port or register")
+        if figures["untimed_reset_pins"] != 0:
+            faults.append(f"{figures['untimed_reset_pins']:.0f} set or clear pins "
+                          "without recovery or removal timing")
         if figures["unrouted_nets"] != 0:
             faults.append(f"{figures['unrouted_nets']:.0f} nets unrouted")
         if figures["wiring_faults"] != 0:
@@ -173,18 +213,23 @@ def check_unit(build_dir, unit):
 # =============================================================================
 
 COLUMNS = (
-    ("Unit",          "unit",          "{}"),
-    ("Cells",         "cells",         "{:.0f}"),
-    ("Macros",        "macros",        "{:.0f}"),
-    ("Die um2",       "die_area",      "{:.1f}"),
-    ("Setup WC ps",   "setup_WC",      "{:.2f}"),
-    ("Hold WC ps",    "hold_WC",       "{:.2f}"),
-    ("Setup BC ps",   "setup_BC",      "{:.2f}"),
-    ("Hold BC ps",    "hold_BC",       "{:.2f}"),
-    ("Unrouted",      "unrouted_nets", "{:.0f}"),
-    ("Wiring",        "wiring_faults", "{:.0f}"),
-    ("DRC",           "drc",           "{}"),
-    ("Equivalence",   "equivalence",   "{}"),
+    ("Unit",           "unit",              "{}"),
+    ("Cells",          "cells",             "{:.0f}"),
+    ("Macros",         "macros",            "{:.0f}"),
+    ("Die um2",        "die_area",          "{:.1f}"),
+    ("Setup WC ps",    "setup_WC",          "{:.2f}"),
+    ("Hold WC ps",     "hold_WC",           "{:.2f}"),
+    ("Setup BC ps",    "setup_BC",          "{:.2f}"),
+    ("Hold BC ps",     "hold_BC",           "{:.2f}"),
+    ("Recovery WC ps", "recovery_WC",       "{:.2f}"),
+    ("Removal WC ps",  "removal_WC",        "{:.2f}"),
+    ("Recovery BC ps", "recovery_BC",       "{:.2f}"),
+    ("Removal BC ps",  "removal_BC",        "{:.2f}"),
+    ("Reset pins",     "reset_pins",        "{:.0f}"),
+    ("Unrouted",       "unrouted_nets",     "{:.0f}"),
+    ("Wiring",         "wiring_faults",     "{:.0f}"),
+    ("DRC",            "drc",               "{}"),
+    ("Equivalence",    "equivalence",       "{}"),
 )
 
 
