@@ -2,16 +2,25 @@
 # Makefile : lint, test, elaboration, synthesis and layout targets
 # =============================================================================
 
-TOP      := fhc_top
-RTL_LIST := rtl/fhc.f
-SDC      := syn/fhc_top.sdc
+# Each block has its own top, file list and constraints. Targets that take
+# one block use TOP (make synth TOP=fhc_txw_top); lint and elab take all.
+BLOCKS               := fhc_top fhc_txw_top
+RTL_LIST_fhc_top     := rtl/fhc.f
+RTL_LIST_fhc_txw_top := rtl/fhc_txw.f
+SDC_fhc_top          := syn/fhc_top.sdc
+SDC_fhc_txw_top      := syn/fhc_txw_top.sdc
+
+TOP      ?= fhc_top
+RTL_LIST ?= $(RTL_LIST_$(TOP))
+SDC      ?= $(SDC_$(TOP))
 JOBS     ?= $(shell nproc)
 SUITES   ?=
 
 SYNTH_DIR ?= build/synth
-PNR_DIR   ?= build/pnr
-PNR_UNITS ?= fhc_mulaw_enc fhc_bfp_bank fhc_modcomp fhc_regs fhc_ingress \
-             fhc_prb_exponent fhc_inline_check fhc_select_pack
+PNR_DIR    ?= build/pnr
+PNR_CONFIG ?= syn/config.mk
+PNR_UNITS  ?= fhc_mulaw_enc fhc_bfp_bank fhc_modcomp fhc_regs fhc_ingress \
+              fhc_prb_exponent fhc_inline_check fhc_select_pack
 
 include tools/tools.mk
 include tools/pnr.mk
@@ -21,7 +30,7 @@ include formal/formal.mk
 
 export SIM_COCOTB_HOOK SIM_NETLIST_HOOK
 
-.PHONY: all lint test test-model test-sim elab synth gls pnr coverage mutants formal versions clean
+.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw coverage mutants formal versions clean
 
 all: lint test elab
 
@@ -31,12 +40,14 @@ all: lint test elab
 
 MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv
 
-# Both shipped builds: behavioural RAM and register-file macros
-lint:
-	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST)
-	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt $(MACRO_BUILD) -f $(RTL_LIST)
-	slang --top $(TOP) -f $(RTL_LIST)
-	slang --top $(TOP) $(MACRO_BUILD) -f $(RTL_LIST)
+# Both shipped builds of every block: behavioural RAM and register-file macros
+lint: $(addprefix lint-,$(BLOCKS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $* lint/waivers.vlt -f $(RTL_LIST_$*)
+	verilator --lint-only -Wall --top-module $* lint/waivers.vlt $(MACRO_BUILD) -f $(RTL_LIST_$*)
+	slang --top $* -f $(RTL_LIST_$*)
+	slang --top $* $(MACRO_BUILD) -f $(RTL_LIST_$*)
 
 # =============================================================================
 # Tests
@@ -54,7 +65,12 @@ test-sim:
 # Elaboration
 # =============================================================================
 
-elab:
+elab: $(addprefix elab-,$(BLOCKS))
+
+elab-%:
+	$(MAKE) --no-print-directory elab-one TOP=$*
+
+elab-one:
 	$(ELAB_CMD)
 
 # =============================================================================
@@ -69,15 +85,21 @@ synth:
 # Netlist simulation
 # =============================================================================
 
-# The synthesized top runs the gls suite from X with the platform's cell
-# models, after a fresh synthesis of the current RTL.
+# The synthesized top runs its own netlist suite from X with the platform's
+# cell models, after a fresh synthesis of the current RTL.
+GLS_SUITE_fhc_top     := gls
+GLS_SUITE_fhc_txw_top := txw_gls
+
+GLS_SUITE       ?= $(GLS_SUITE_$(TOP))
+GLS_OUT         ?= build/tests
 GLS_NETLIST     ?= $(SYNTH_DIR)/$(TOP).v
 GLS_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS ?= $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
 
 gls: synth
+	$(if $(GLS_SUITE),,$(error no netlist suite for $(TOP)))
 	FHC_NETLIST_SOURCES="$(abspath $(GLS_NETLIST)) $(GLS_CELL_MODELS)" \
-	  python3 dv/run_tests.py --sims netlist --jobs 1 gls
+	  python3 dv/run_tests.py --sims netlist --jobs 1 --out $(GLS_OUT) $(GLS_SUITE)
 
 # =============================================================================
 # Layout
@@ -90,6 +112,11 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	-$(PNR_CMD)
+
+# The scheduler is laid out whole, from its own file list and constraints
+pnr-txw:
+	$(MAKE) --no-print-directory pnr TOP=fhc_txw_top PNR_UNITS=fhc_txw_top \
+	  PNR_DIR=build/pnr_txw
 
 versions:
 	$(TOOL_VERSIONS)

@@ -1,35 +1,41 @@
 # =============================================================================
-# config.mk : layout settings of one unit of the engine
+# config.mk : layout settings of an engine unit or the scheduler
 # =============================================================================
 
-# The unit is named on the make command line (FHC_UNIT=fhc_regs) and is laid
-# out as its own top with the constraints of the full engine.
+# The unit is named on the make command line (PNR_UNIT=fhc_regs) and is laid
+# out as its own top with the constraints of the full engine. The scheduler
+# is laid out whole (PNR_UNIT=fhc_txw_top) with its own file list and
+# constraints. The layout script passes the file list, constraints and
+# netlist the same way.
 
-FHC_UNIT ?= fhc_mulaw_enc
+PNR_UNIT ?= fhc_mulaw_enc
 FHC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 FHC_UNITS := fhc_ingress fhc_prb_exponent fhc_bfp_bank fhc_mulaw_enc \
-             fhc_modcomp fhc_inline_check fhc_select_pack fhc_regs
+             fhc_modcomp fhc_inline_check fhc_select_pack fhc_regs fhc_txw_top
 
-ifeq ($(filter $(FHC_UNIT),$(FHC_UNITS)),)
-  $(error FHC_UNIT must be one of: $(FHC_UNITS))
+ifeq ($(filter $(PNR_UNIT),$(FHC_UNITS)),)
+  $(error PNR_UNIT must be one of: $(FHC_UNITS))
 endif
+
+PNR_RTL_LIST ?= $(FHC_ROOT)/rtl/fhc.f
+PNR_SDC      ?= $(FHC_ROOT)/syn/fhc_top.sdc
+PNR_NETLIST  ?= $(FHC_ROOT)/build/pnr/$(PNR_UNIT)/synth/$(PNR_UNIT).v
 
 # =============================================================================
 # Design
 # =============================================================================
 
 export PLATFORM          = asap7
-export DESIGN_NAME       = $(FHC_UNIT)
-export DESIGN_NICKNAME   = $(FHC_UNIT)
+export DESIGN_NAME       = $(PNR_UNIT)
+export DESIGN_NICKNAME   = $(PNR_UNIT)
 
-export VERILOG_FILES     = $(addprefix $(FHC_ROOT)/,$(shell cat $(FHC_ROOT)/rtl/fhc.f))
+export VERILOG_FILES     = $(addprefix $(FHC_ROOT)/,$(shell cat $(PNR_RTL_LIST)))
 export VERILOG_DEFINES   = -DFHC_RAM_MACROS
-export SDC_FILE          = $(FHC_ROOT)/syn/fhc_top.sdc
+export SDC_FILE          = $(PNR_SDC)
 
 # The unit is synthesized ahead of the flow from the same sources and define
-FHC_NETLIST ?= $(FHC_ROOT)/build/pnr/$(FHC_UNIT)/synth/$(FHC_UNIT).v
-export SYNTH_NETLIST_FILES = $(FHC_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 
 # =============================================================================
 # Corners
@@ -45,9 +51,10 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Register-file macros
 # =============================================================================
 
-# The egress FIFO of the select and pack unit is built from 64x64 register
-# files. The platform has no layout of them, so their GDS cells stay empty.
-ifeq ($(FHC_UNIT),fhc_select_pack)
+# The egress FIFO of the select and pack unit and the scheduler's class
+# queues are built from 64x64 register files. The platform has no layout of
+# them, so their GDS cells stay empty.
+ifneq ($(filter $(PNR_UNIT),fhc_select_pack fhc_txw_top),)
   export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
   export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
   export MACRO_PLACE_HALO  = 2 2
@@ -62,6 +69,13 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# =============================================================================
+# Clock tree
+# =============================================================================
+
+# The reset release is timed from clock tree synthesis on
+export PRE_CTS_TCL       = $(FHC_ROOT)/syn/fhc_top_cts.sdc
 
 # =============================================================================
 # Timing repair

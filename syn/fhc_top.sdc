@@ -35,6 +35,9 @@ set_output_delay -clock clk -min $io_delay_min $output_ports
 # Exceptions
 # =============================================================================
 
-# The reset net stays unbuffered until clock tree synthesis, so its release is
-# signed off after layout and not timed here.
+# Synthesis leaves the reset net unbuffered and the clock stays ideal until
+# clock tree synthesis, so the release of rst_n is cut from timing up to that
+# step. The layout takes the exception back there (fhc_top_cts.sdc) and times
+# the release with the port delays above, as recovery and removal at the
+# asynchronous clear and set pins.
 set_false_path -from [get_ports rst_n]
