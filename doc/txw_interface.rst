@@ -285,11 +285,11 @@ N x F. The phase error is d = (n - N x F) mod P, taken as a signed value in
 -P/2 to P/2 - 1, and is written to PPS_ERROR as a 32-bit two's complement
 number. Frame fields are never compared.
 
-* When |d| is at most PPS_TOLERANCE, the timer is not loaded and nothing
-  else happens. This absorbs the one-cycle uncertainty of the asynchronous
+* When the magnitude of d is at most PPS_TOLERANCE, the timer is not
+  loaded and nothing else happens. This absorbs the one-cycle uncertainty of the asynchronous
   edge without repeating or skipping a cycle of air time.
-* When |d| is above PPS_TOLERANCE, the alignment cycle is a time jump: the
-  timer is loaded, the TIME_JUMP event is raised, and the alignment cycle
+* When the magnitude of d is above PPS_TOLERANCE, the alignment cycle is a
+  time jump: the timer is loaded, the TIME_JUMP event is raised, and the alignment cycle
   is a flush cycle (Section 5.5).
 
 4.4 Holdover
