@@ -345,10 +345,11 @@ request every cycle.
 The rules of presentation are:
 
 1. Never early. A request is never presented in a cycle in which its open
-   time has not been reached, nor while LOCKED or CTRL.ENABLE is clear, nor
-   after the effect cycle of a write that clears CTRL.ENABLE. The one
-   exception is a flush cycle, in which a request chosen in the cycle
-   before may be presented and then completes (Section 5.5).
+   time has not been reached or LOCKED is clear, nor in any cycle after the
+   effect cycle of a write that clears CTRL.ENABLE until ENABLE is set
+   again. A request chosen in the cycle before may be presented in a flush
+   cycle or in the effect cycle of a write that clears ENABLE, and then
+   completes (Sections 5.4 and 5.5).
 2. On time. A request that is presented in a cycle in which its close time
    has not passed is presented with TUSER 0 and counted in RELEASED when it
    is taken.

@@ -11,7 +11,13 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 credit/credit.sby:prove \
                 credit/credit.sby:prove_odd \
                 credit/credit.sby:prove_full \
-                credit/credit.sby:cover
+                credit/credit.sby:cover \
+                txw/txw.sby:order \
+                txw/txw.sby:integrity \
+                txw/txw.sby:time \
+                txw/txw.sby:cover \
+                txw/txw.sby:intake \
+                txw/txw.sby:intake_cover
 
 FORMAL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUT   := $(abspath $(FORMAL_DIR))
