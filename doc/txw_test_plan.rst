@@ -17,7 +17,9 @@ close times and checks the release stream and the counters against them.
 Three top-level suites run on both simulators. ``txw_top`` uses the default
 configuration, ``txw_scaled`` a configuration with short symbols and a
 second of 18,240 cycles for PPS, holdover, wrap and long-disable cases, and
-``txw_small`` two classes with a queue depth of 8. The timer, the class
+``txw_small`` two classes with a queue depth of 8. The ``txw_top`` suite
+also binds ``fhc_txw_release_sva.sv``, the simulation form of the release
+proofs of ``make formal``. The timer, the class
 queue, the release unit and the registers also have unit suites under
 ``dv/tests/txw_unit``, each checked by its own model written from the
 specification. ``txw_gls`` runs the synthesized netlist (``make gls
@@ -67,6 +69,9 @@ exercise it.
    * - Invalid, order and unlocked drops
      - txw_top
      - ``test_txw_release``: ``test_intake_drops``
+   * - Field limits and one-cycle windows at the wrap of P
+     - txw_top
+     - ``test_txw_intake``: ``test_field_limits``, ``test_windows_at_wrap``
    * - Flush at every offset around a release
      - txw_top
      - ``test_txw_flush``: ``test_flush_offsets``
