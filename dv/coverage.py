@@ -34,6 +34,13 @@ BLOCKS = {
         "bind":       "dv/cover/fhc_txw_cover.sv",
         "exclusions": "dv/cover/txw_exclusions.txt",
     },
+    "bfw": {
+        "top":        "fhc_bfw_top",
+        "rtl_list":   "rtl/fhc_bfw.f",
+        "package":    "rtl/fhc_bfw_pkg.sv",
+        "bind":       "dv/cover/fhc_bfw_cover.sv",
+        "exclusions": "dv/cover/bfw_exclusions.txt",
+    },
 }
 
 RTL_LIST = PACKAGE = BIND_SOURCE = EXCLUSIONS = TOP = None

@@ -1,18 +1,20 @@
 # =============================================================================
-# config.mk : layout settings of an engine unit or the scheduler
+# config.mk : layout settings of an engine unit or a whole block
 # =============================================================================
 
 # The unit is named on the make command line (PNR_UNIT=fhc_regs) and is laid
 # out as its own top with the constraints of the full engine. The scheduler
 # is laid out whole (PNR_UNIT=fhc_txw_top) with its own file list and
-# constraints. The layout script passes the file list, constraints and
-# netlist the same way.
+# constraints, and so is the applicator at eight antennas through its wrapper
+# top (PNR_UNIT=fhc_bfw_small). The layout script passes the file list,
+# constraints and netlist the same way.
 
 PNR_UNIT ?= fhc_mulaw_enc
 FHC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 FHC_UNITS := fhc_ingress fhc_prb_exponent fhc_bfp_bank fhc_mulaw_enc \
-             fhc_modcomp fhc_inline_check fhc_select_pack fhc_regs fhc_txw_top
+             fhc_modcomp fhc_inline_check fhc_select_pack fhc_regs fhc_txw_top \
+             fhc_bfw_small
 
 ifeq ($(filter $(PNR_UNIT),$(FHC_UNITS)),)
   $(error PNR_UNIT must be one of: $(FHC_UNITS))
@@ -57,6 +59,17 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifneq ($(filter $(PNR_UNIT),fhc_select_pack fhc_txw_top),)
   export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
   export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+  export MACRO_PLACE_HALO  = 2 2
+  export GDS_ALLOW_EMPTY   = fake.*
+endif
+
+# The applicator's PRB buffer is three columns of 64x64 register files and
+# its beam table one 256x256 RAM at eight antennas.
+ifeq ($(PNR_UNIT),fhc_bfw_small)
+  export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+  export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
   export MACRO_PLACE_HALO  = 2 2
   export GDS_ALLOW_EMPTY   = fake.*
 endif

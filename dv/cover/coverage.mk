@@ -3,7 +3,7 @@
 # =============================================================================
 
 COVERAGE_DIR    ?= build/coverage
-COVERAGE_BLOCKS ?= engine txw
+COVERAGE_BLOCKS ?= engine txw bfw
 
 .PHONY: coverage
 

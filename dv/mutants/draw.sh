@@ -3,7 +3,7 @@
 # draw.sh : draw the RTL lines and faults of the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [--block engine|txw] [--add N | --list] [TABLE]
+# Usage: dv/mutants/draw.sh [--block engine|txw|bfw] [--add N | --list] [TABLE]
 #
 # Without --add the table is written afresh with 30 rows. With --add N the
 # draw continues down the same shuffled list and appends N rows, because rows
@@ -86,7 +86,17 @@ txw_units = {
     "txw_regs":    ["fhc_txw_regs.sv"],
 }
 
-units = {"engine": engine_units, "txw": txw_units}[block]
+bfw_units = {
+    "bfw_ingress":    ["fhc_bfw_ingress.sv"],
+    "bfw_prb_buffer": ["fhc_bfw_prb_buffer.sv"],
+    "bfw_beam_table": ["fhc_bfw_beam_table.sv", "fhc_ram_1rw.sv"],
+    "bfw_sequencer":  ["fhc_bfw_sequencer.sv"],
+    "bfw_mac":        ["fhc_bfw_mac_array.sv", "fhc_bfw_lane.sv"],
+    "bfw_egress":     ["fhc_bfw_egress.sv"],
+    "bfw_regs":       ["fhc_bfw_regs.sv"],
+}
+
+units = {"engine": engine_units, "txw": txw_units, "bfw": bfw_units}[block]
 
 declaration = re.compile(
     r"^(logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|input|output|inout|"
@@ -204,22 +214,41 @@ MIN_PER_UNIT = 2
 MAX_PER_UNIT = 6
 
 suites = {
-    "fhc_packer_core.sv": "unit/packer",
-    "fhc_egress_fifo.sv": "unit/packer",
-    "fhc_ram_1r1w.sv":    "unit/packer",
-    "fhc_bfp_bank.sv":    "unit/prb_exponent",
-    "fhc_bfp_lane.sv":    "unit/prb_exponent",
+    "fhc_packer_core.sv":   "unit/packer",
+    "fhc_egress_fifo.sv":   "unit/packer",
+    "fhc_ram_1r1w.sv":      "unit/packer",
+    "fhc_bfp_bank.sv":      "unit/prb_exponent",
+    "fhc_bfp_lane.sv":      "unit/prb_exponent",
+    "fhc_bfw_mac_array.sv": "bfw_top",
 }
 unit_suite = {
-    "bfp_bank":    "unit/prb_exponent",
-    "txw_timer":   "txw_unit/timer",
-    "txw_intake":  "txw_top",
-    "txw_queue":   "txw_unit/queue",
-    "txw_release": "txw_unit/release",
-    "txw_regs":    "txw_unit/regs",
+    "bfp_bank":       "unit/prb_exponent",
+    "txw_timer":      "txw_unit/timer",
+    "txw_intake":     "txw_top",
+    "txw_queue":      "txw_unit/queue",
+    "txw_release":    "txw_unit/release",
+    "txw_regs":       "txw_unit/regs",
+    "bfw_ingress":    "bfw_top",
+    "bfw_prb_buffer": "bfw_top",
+    "bfw_beam_table": "bfw_top",
+    "bfw_sequencer":  "bfw_unit/sequencer",
+    "bfw_mac":        "bfw_unit/lane",
+    "bfw_egress":     "bfw_top",
+    "bfw_regs":       "bfw_top",
 }
-# Top-level suites hold several modules, and the random one reaches the intake
-unit_module = {"txw_intake": "test_txw_random"}
+# Top-level suites hold several modules, and the random one reaches the
+# intake and every applicator unit without a suite of its own
+unit_module = {
+    "txw_intake":     "test_txw_random",
+    "bfw_ingress":    "test_bfw_random",
+    "bfw_prb_buffer": "test_bfw_random",
+    "bfw_beam_table": "test_bfw_random",
+    "bfw_egress":     "test_bfw_random",
+    "bfw_regs":       "test_bfw_random",
+}
+# The lane suite compiles the lane alone, so lines of the array around it go
+# to the random top-level test
+file_module = {"fhc_bfw_mac_array.sv": "test_bfw_random"}
 
 HEADER = """\
 # Deliberate test bugs. Every row is a one-line fault that is applied to a
@@ -460,7 +489,8 @@ for offset, (unit, path, number, kind, text, (operator, new)) in enumerate(picke
     rows.append({
         "id": f"M{first + offset:02d}", "unit": unit, "file": path, "line": number,
         "class": kind, "operator": operator, "old": text, "new": new,
-        "suite": suite, "module": unit_module.get(unit, spec["modules"][0]),
+        "suite": suite,
+        "module": file_module.get(name, unit_module.get(unit, spec["modules"][0])),
         "result": "-", "note": "-",
     })
 
