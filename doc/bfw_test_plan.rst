@@ -1,0 +1,188 @@
+=====================================================
+Reuss-FHC Beamforming Weight Applicator Test Plan
+=====================================================
+
+1 Testbench
+===========
+
+The applicator is verified by cocotb testbenches that drive the ports of
+``fhc_bfw_top`` and check every output beat against the Python model in
+``dv/model/bfw_model.py``. The model is written from the Reuss-FHC
+Beamforming Weight Applicator Interface specification and never reads the
+RTL. It works on transactions in exact integer arithmetic: the ingress part
+pairs sections with descriptors and applies the framing rules to produce PRB
+jobs, the weight part frames transfers and keeps every state of the beam
+table, and the arithmetic part computes the 12 output beats of a job under
+one table state. ``make test-model`` runs its self-tests.
+
+The environment in ``dv/tb/bfw_env.py`` runs every agent on one cycle loop.
+It has sources for the descriptor, sample and weight ports with idle gaps,
+an output sink with seeded random TREADY, the APB master and a reset helper,
+and it keeps the handshake signals of every cycle for the rate
+measurements. A reset starts a new epoch. At the end of a test the model of
+each epoch is built from the transfers that were accepted, and each output
+PRB must equal its job under one table state. The state of a PRB may not be
+older than that of the PRB before it, must include every write or clear that
+came 8 cycles or more before the PRB's last sample beat, and may not include
+one that came after its first output beat. A write that may still have been
+staged when a CLEAR_BEAMS access took effect can be written or discarded, and
+the counters accept both outcomes. Beats of an epoch that a reset cut short
+must be a prefix of that epoch's expected beats. The counters are read over
+APB and compared modulo 2^counter_w.
+
+Two top-level suites of this plan run on both simulators. ``bfw_top`` uses
+the shipped configuration (64 antennas). ``bfw_small`` wraps the top in
+``tb_bfw_small.sv`` with ``FHC_BFW_CFG_SMALL`` (8 antennas) and 4-bit
+counters, so that every counter wraps in a long run.
+
+2 Features and tests
+====================
+
+The table below lists each feature or rule with its section of the
+specification, the test that covers it and the cover point that shows it
+was reached. Test names are given as module and function.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 36 20
+
+   * - Feature or rule
+     - Section
+     - Test
+     - Cover point
+   * - Exact products at -32768 and 32767, the largest sums
+     - 4
+     - ``test_bfw_arith.test_arithmetic``
+     - ``c_out_beat``
+   * - Rounding ties to even, both parities of q, at every shift
+     - 4
+     - ``test_bfw_arith.test_arithmetic``
+     - ``c_out_beat``
+   * - Saturation of both signs, TUSER saturated bit and SATURATED count
+     - 4, 2.5, 9.3
+     - ``test_bfw_arith.test_arithmetic``, ``test_bfw_small.test_small_random``
+     - ``c_out_saturated``
+   * - Layer counts 1 to 16, zero samples
+     - 2.3, 4
+     - ``test_bfw_arith.test_arithmetic``, ``test_bfw_random.test_random_traffic``
+     - ``c_out_prb_end``
+   * - Unloaded beams give zero weights and are counted per PRB and layer
+     - 6.4
+     - ``test_bfw_arith.test_arithmetic``, ``test_bfw_small.test_small_random``
+     - None
+   * - Output layout, TUSER fields, TLAST on the last beat of a section
+     - 2.5
+     - Every test
+     - ``c_out_section_end``
+   * - TVALID and the payload held until taken
+     - 2.5
+     - ``test_bfw_random.test_random_traffic``, ``test_bfw_small.test_small_random``
+     - ``c_out_held``
+   * - Section order, no PRB lost, repeated or reordered
+     - 5.1
+     - ``test_bfw_random.test_random_traffic``, ``test_bfw_random.test_longest_section``
+     - ``c_out_back_to_back``
+   * - One-PRB sections and a 273-PRB section
+     - 5.1
+     - ``test_bfw_random.test_longest_section``
+     - ``c_out_section_end``
+   * - One PRB every 32 cycles at L = 16, sample port taking a beat every
+       cycle in the steady state
+     - 5.2
+     - ``test_bfw_rate.test_full_rate``
+     - ``c_out_back_to_back``
+   * - One PRB every max(2L, 12) cycles at L = 1, 6 and 8
+     - 5.2
+     - ``test_bfw_rate.test_reduced_layers``
+     - ``c_out_back_to_back``
+   * - One beam written a PRB adds at most one cycle to it
+     - 5.2
+     - ``test_bfw_rate.test_write_per_prb``
+     - ``c_weight_last``
+   * - Latency of at most 48 cycles at full load
+     - 5.2
+     - ``test_bfw_rate.test_full_rate``, ``test_bfw_rate.test_reduced_layers``
+     - None
+   * - Output backpressure reaching the sample port without loss
+     - 5.3
+     - ``test_bfw_random.test_random_traffic``
+     - ``c_iq_stalled``
+   * - Weights written at PRB boundaries, one table state for a PRB, old
+       or new weights for a write to a beam in use
+     - 5.1, 6.2
+     - ``test_bfw_random.test_random_traffic``, ``test_bfw_rate.test_write_per_prb``
+     - ``c_weight_last``
+   * - Weight transfer framing and discards (an 8-antenna transfer is one
+       beat)
+     - 6.1
+     - ``test_bfw_small.test_small_random``
+     - ``c_weight_stalled``
+   * - CLEAR_BEAMS with weight transfers running
+     - 6.3
+     - ``test_bfw_small.test_small_random``
+     - None
+   * - Every framing case of Section 7.1 and tag outcomes of Section 7.2 in
+       random traffic
+     - 7.1, 7.2
+     - ``test_bfw_small.test_small_random``
+     - ``c_iq_marked``, ``c_iq_last``
+   * - Descriptor queue and marked beats waiting for descriptors
+     - 2.2, 7.1
+     - ``test_bfw_random.test_random_traffic``, ``test_bfw_small.test_small_random``
+     - ``c_desc_stalled``
+   * - Reset in mid-traffic: outputs low in reset, nothing old after it,
+       TREADYs high from the first edge, valid bits cleared
+     - 8
+     - ``test_bfw_reset.test_reset_in_traffic``, ``test_bfw_small.test_small_random``
+     - None
+   * - APB read in the first cycle after release returns the reset value
+     - 8, 9.2
+     - ``test_bfw_reset.test_reset_in_traffic``
+     - ``c_apb_read``
+   * - Discard until a marked beat after reset, counted as unmarked
+     - 7.1, 8
+     - ``test_bfw_reset.test_reset_in_traffic``, ``test_bfw_small.test_small_random``
+     - None
+   * - Every counter, and its wrap at the counter width
+     - 9.3, 10
+     - ``test_bfw_small.test_small_random``
+     - None
+
+3 Measured figures
+==================
+
+The rate tests print each measured figure on a line of its own, of the
+form ``figure: NAME VALUE``, and assert it against the target of the
+specification, Section 5.2. The figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Name
+     - Measurement
+   * - ``prb_period_l16_cycles``
+     - Mean cycles between the first output beats of steady PRBs at L = 16
+   * - ``sample_beats_per_cycle_l16``, ``sample_stall_cycles_l16``
+     - Sample beats taken a cycle, and cycles with TVALID high and TREADY
+       low, over the same PRBs
+   * - ``prb_period_l1_cycles``, ``prb_period_l6_cycles``,
+       ``prb_period_l8_cycles``
+     - Mean PRB period at L = 1, 6 and 8
+   * - ``prb_period_l16_write_per_prb_cycles``
+     - Mean PRB period at L = 16 with one beam written in every PRB period
+   * - ``latency_l16_max_cycles`` and the same at L = 1, 6 and 8
+     - Largest count of cycles from a PRB's last sample beat taken to its
+       first output beat valid
+
+The longest single period is printed next to each mean. The first four and
+the last two PRBs of a run are left out of the steady state.
+
+4 Unit suites and error, beam-table and register tests
+======================================================
+
+.. note::
+
+   This section is to be completed with the rows of the unit suites
+   (``bfw_unit``) and of the ``bfw_errors`` suite (framing, beam-table and
+   register tests), once their list of tests and rules is settled.
