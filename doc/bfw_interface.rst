@@ -247,7 +247,9 @@ r = v - q 2^n, the result is q + 1 when r > 2^(n-1), or when r = 2^(n-1)
 and q is odd, and q otherwise. A component is saturated when that result
 lies outside the range, and it is then replaced by -32768 or 32767. An
 output beat whose 2A components include any saturated one has its TUSER
-saturated bit set and is counted.
+saturated bit set and is counted. The largest sum magnitude is 2^35 (16
+layers of products of -32768 by -32768), so a component can saturate only at
+S = 5 or less.
 
 A layer whose beam is not loaded (Section 6) is computed with zero weights
 for every antenna, so it adds nothing to the sums.
