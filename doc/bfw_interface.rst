@@ -522,8 +522,10 @@ CONFIG       31:16  BEAMS             256    Beam count
 ===========  =====  ================  =====  ==================================
 
 The irq output is high while any STATUS bit from 8 to 17 and its IRQ_ENABLE
-bit are both set. A sticky bit reads 1 no later than the second cycle after
-its event.
+bit are both set. A sticky bit reads 1, and irq is high if the bit is
+enabled, no later than the fourth cycle after the port transfer that
+completes its event (for example the unmarked sample beat, the last beat of
+a discarded weight transfer, or the output beat that saturates).
 
 STATUS.IDLE is 1 when no descriptor is queued, no sample beat is held, no
 section is open (including a zero fill or a discard up to TLAST), both PRB

@@ -321,3 +321,107 @@ below.
      - None in the design. The specification limits TREADY low to under
        P/2 while a LATE_SEND class holds requests.
      - None: a limit on the integrator, stated in the specification
+
+6 Beamforming weight applicator
+===============================
+
+6.1 Plan review
+---------------
+
+The applicator plan was reviewed before design work by a reviewer who had
+only the requirements and the plan. The faults found, and the fixes now in
+the applicator specification, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BFW-1
+     - Two result slots reserved at the start of a pass miss the reduced
+       layer rate. With L = 6 back to back and a 6-cycle pipeline, pass
+       p + 2 starts at cycle 18 rather than 12, one PRB every 18 cycles
+       against 12. A slot is held L + D + 6 cycles, so every L below about
+       6 + D misses.
+     - High
+     - A result slot is reserved when the pass's last-layer step issues,
+       the only step that writes it, and the egress has three slots, which
+       hold up to D = 11. The specification states D = 7.
+     - ``bfw_top/test_bfw_rate.py``: ``test_full_rate``,
+       ``test_reduced_layers`` (L = 1, 6, 8 and 16 with the output ready)
+   * - BFW-2
+     - A mark at a PRB boundary leaves the output section without TLAST.
+       With count 4 and L = 2, beats 0 to 7 arrive without TLAST and the
+       next beat is a new mark. PRB 1 has left without last-of-section and
+       no more PRBs follow, so the next section runs on as part of it.
+     - Medium
+     - A short section is filled with zero samples to its PRB count, so
+       every output section holds exactly its PRB count and ends with
+       TLAST.
+     - ``bfw_errors/test_bfw_framing.py``: ``test_sample_framing`` (a mark
+       at a PRB boundary, mid-PRB and mid-layer, each followed by good
+       sections)
+   * - BFW-3
+     - CLEAR_BEAMS and a staged weight write meet at one PRB boundary with
+       no rule. Beam 5 is staged at cycle 100 and CLEAR_BEAMS written at
+       110, and at the boundary at 131 the write sets valid[5] while the
+       clear clears it.
+     - Low
+     - The CLEAR_BEAMS write discards a staged beam and counts it, the
+       clear applies at the next PRB boundary, and the weight port holds
+       TREADY low until it has, so outcomes follow acceptance order.
+     - ``bfw_errors/test_bfw_beams.py``: ``test_clear_staged_beam``,
+       ``test_clear_edges``
+   * - BFW-4
+     - The descriptor error rules contradict each other for L = 0 with
+       start + count = 300, or L = 20 with count 0. One rule drops the
+       descriptor without taking beats, the other discards its section.
+     - Low
+     - L or count zero is dropped at the queue head without taking a
+       section, before every other check. Other invalid descriptors take
+       and discard their section.
+     - ``bfw_errors/test_bfw_framing.py``: ``test_descriptor_errors``
+   * - BFW-5
+     - The unloaded-beam counter had two units: for one PRB with L = 1 and
+       an unloaded beam, one count per PRB and layer, or two per step.
+     - Low
+     - Counted once per PRB and layer.
+     - ``bfw_errors/test_bfw_beams.py``: ``test_unloaded_count``
+
+6.2 Findings during design
+--------------------------
+
+The cases settled while the applicator was specified and built are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BD-1
+     - The plan asks for sums that saturate at every shift, but the largest
+       sum is 2^35, so no output can saturate for S of 6 or more.
+     - Low
+     - The specification states that saturation is possible only for
+       S = 5 or less. Tests saturate at every reachable shift and check
+       the largest sums at all 16.
+     - ``bfw_top/test_bfw_arith.py``: ``test_arithmetic``;
+       ``bfw_unit/lane``
+   * - BD-2
+     - The specification bounded a sticky bit to two cycles after its
+       event, which is internal, so no test could check it. An unmarked
+       beat sets its bit four cycles after it is accepted at the port,
+       through the input buffer and the event registers.
+     - Low
+     - The bound is now given from the port transfer that completes the
+       event, four cycles for every sticky bit and for irq.
+     - ``bfw_errors/test_bfw_regs.py``: ``test_sticky_and_irq``
