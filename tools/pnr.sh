@@ -6,7 +6,7 @@
 set -u -o pipefail
 
 if [ $# -lt 2 ]; then
-  echo "usage: [RTL_LIST=F] [SDC=F] [PNR_CONFIG=F] pnr.sh UNIT OUT_DIR [THREADS]" >&2
+  echo "usage: [RTL_LIST=F] [SDC=F] [PNR_CONFIG=F] [KEPT_MODULES=M..] pnr.sh UNIT OUT_DIR [THREADS]" >&2
   exit 2
 fi
 
@@ -33,14 +33,17 @@ record() {
   echo "$1 $2" >> "$status_file"
 }
 
-# A failed step also ends the RTL proof if that is still running
+# A failed step also ends the RTL proofs if they are still running
 rtl_proof=
 
 fail() {
   tail -n 30 "$1"
   if [ -n "$rtl_proof" ]; then
-    sleep 1
-    kill "$(cat "$eq_dir/rtl/pid" 2>/dev/null)" 2>/dev/null
+    touch "$eq_dir/rtl/stop"
+    while kill -0 "$rtl_proof" 2>/dev/null; do
+      sleep 1
+      kill "$(cat "$eq_dir/rtl/pid" 2>/dev/null)" 2>/dev/null
+    done
     wait "$rtl_proof"
   fi
   exit 1
@@ -65,8 +68,12 @@ rtl_list=$(input_file RTL_LIST "${RTL_LIST:-rtl/fhc.f}") || exit 2
 sdc_file=$(input_file SDC "${SDC:-syn/fhc_top.sdc}") || exit 2
 pnr_config=$(input_file PNR_CONFIG "${PNR_CONFIG:-syn/config.mk}") || exit 2
 
+# Modules named here stay apart through synthesis, and the RTL proof then
+# takes each of them alone and the unit with them as black boxes
+kept_modules=$(echo ${KEPT_MODULES:-})
+
 # The flow's make reads the environment, so these names go no further
-unset RTL_LIST SDC PNR_CONFIG
+unset RTL_LIST SDC PNR_CONFIG KEPT_MODULES
 
 # =============================================================================
 # Synthesis
@@ -75,8 +82,8 @@ unset RTL_LIST SDC PNR_CONFIG
 mkdir -p "$out_dir/synth"
 cd "$root"
 
-gatesyn "$tools_dir/pnr_synth.tcl" "$out_dir/synth/stages" "$unit" "$rtl_list" \
-  "$sdc_file" "$out_dir/synth" "$threads" 4096 FHC_RAM_MACROS \
+gatesyn "$tools_dir/pnr_synth.tcl" "$out_dir/synth/stages" "$kept_modules" "$unit" \
+  "$rtl_list" "$sdc_file" "$out_dir/synth" "$threads" 4096 FHC_RAM_MACROS \
   > "$out_dir/synth/synth.log" 2>&1
 status=$?
 record synth $status
@@ -89,6 +96,8 @@ record synth $status
 # The proof runs in two jobs: RTL against the synthesized netlist with the
 # stages as hints, then that netlist against the routed one register by
 # register. The first does not depend on the layout, so it runs beside it.
+# Where modules are kept, the first job is split into one proof of each kept
+# module and one of the unit around them.
 # eqcheck refuses inputs in its working folder, so they lie one folder below.
 libraries=(
   "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
@@ -97,6 +106,7 @@ libraries=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/fakeregfile_64x64.lib"
+  "$lib_dir/fakeram7_256x256.lib"
 )
 lib_options=()
 lib_list=""
@@ -107,38 +117,91 @@ done
 
 eq_dir=$out_dir/eq
 mkdir -p "$eq_dir/rtl/in" "$eq_dir/route/in"
-cp "$out_dir/synth/$unit.v" "$eq_dir/rtl/in/synth.v"
-cp -r "$out_dir/synth/stages" "$eq_dir/rtl/in/stages"
 
+# The flat reference also gives the boxes of the routed proof
 gatesyn ref --top "$unit" "${lib_options[@]}" -D FHC_RAM_MACROS \
   -o "$eq_dir/rtl/in/ref.v" --findings "$eq_dir/rtl/in/ref.found" -f "$rtl_list" \
   > "$eq_dir/ref.log" 2>&1
 status=$?
-record reference $status
-[ $status -eq 0 ] || fail "$eq_dir/ref.log"
 
-cat > "$eq_dir/rtl/job.yaml" <<YAML
+# Job file of one RTL proof: name, top, reference, netlist, boxes and hints
+write_job() {
+  cat > "$eq_dir/rtl/$1.yaml" <<YAML
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/synth.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+  - ['$3', '$5']
+  - ['$4', '$5']
+verilog_design1_top: '$2'
+verilog_design2_top: '$2'
 liberty_files: [$lib_list]
 mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
-hints: ['in/stages']
 threads: $threads
 budget_wall_s: $EQ_BUDGET
+report_json: '$1.json'
 YAML
+  [ -z "${6:-}" ] || echo "hints: ['$6']" >> "$eq_dir/rtl/$1.yaml"
+}
 
+# Each variant of a kept module is proved against the text of that module,
+# and the rest of the unit with every kept module as a black box. The stages
+# are those of the flat unit and match none of these parts, so they are left
+# out.
+split_unit() {
+  local module netlist part
+  local blackboxes=()
+  python3 "$tools_dir/pnr_split.py" "$out_dir/synth/$unit.v" "$eq_dir/rtl/in" \
+    $kept_modules >> "$eq_dir/ref.log" 2>&1 || return 1
+
+  for module in $kept_modules; do
+    blackboxes+=(--blackbox "$module")
+    gatesyn ref --top "$module" "${lib_options[@]}" -D FHC_RAM_MACROS \
+      -o "$eq_dir/rtl/in/$module/ref.v" --findings "$eq_dir/rtl/in/$module/ref.found" \
+      -f "$rtl_list" >> "$eq_dir/ref.log" 2>&1 || return 1
+  done
+  gatesyn ref --top "$unit" "${blackboxes[@]}" "${lib_options[@]}" -D FHC_RAM_MACROS \
+    -o "$eq_dir/rtl/in/top/ref.v" --findings "$eq_dir/rtl/in/top/ref.found" \
+    -f "$rtl_list" >> "$eq_dir/ref.log" 2>&1 || return 1
+
+  write_job top "$unit" in/top/ref.v in/top/net.v in/top/ref.v.boxes
+  rtl_parts=(top)
+  for module in $kept_modules; do
+    for netlist in "$eq_dir/rtl/in/$module"/net*.v; do
+      netlist=$(basename "$netlist")
+      part=$module.${netlist%.v}
+      write_job "$part" "$module" "in/$module/ref.v" "in/$module/$netlist" \
+        "in/$module/ref.v.boxes"
+      rtl_parts+=("$part")
+    done
+  done
+}
+
+# Proofs in the order they run
+rtl_parts=()
+if [ $status -eq 0 ] && [ -z "$kept_modules" ]; then
+  cp "$out_dir/synth/$unit.v" "$eq_dir/rtl/in/synth.v"
+  cp -r "$out_dir/synth/stages" "$eq_dir/rtl/in/stages"
+  write_job unit "$unit" in/ref.v in/synth.v in/ref.v.boxes in/stages
+  rtl_parts=(unit)
+elif [ $status -eq 0 ]; then
+  split_unit
+  status=$?
+fi
+
+record reference $status
+[ $status -eq 0 ] || fail "$eq_dir/ref.log"
+
+# The proofs run one after another beside the layout, each in its own budget
 (
   cd "$eq_dir/rtl"
-  eqcheck --config job.yaml > eqcheck.log 2>&1 &
-  echo $! > pid
-  wait $!
-  echo $? > exit
+  for part in "${rtl_parts[@]}"; do
+    [ ! -e stop ] || break
+    eqcheck --config "$part.yaml" > "$part.log" 2>&1 &
+    echo $! > pid
+    wait $!
+    echo $? > "$part.exit"
+  done
 ) &
 rtl_proof=$!
 
@@ -289,19 +352,43 @@ threads: $threads
 budget_wall_s: $EQ_BUDGET
 YAML
 
-(cd "$eq_dir/route" && eqcheck --config job.yaml > eqcheck.log 2>&1; echo $? > exit)
+(cd "$eq_dir/route" && eqcheck --config job.yaml > eqcheck.log 2>&1; echo $? > eqcheck.exit)
 
 wait $rtl_proof
 
-# Both verdicts go to verdict.txt, RTL first
-status=0
-: > "$eq_dir/verdict.txt"
-for job in rtl route; do
-  code=$(cat "$eq_dir/$job/exit" 2>/dev/null || echo 5)
-  verdict=$(grep -h 'Verdict:' "$eq_dir/$job/eqcheck.log" | tail -n 1 | sed 's/.*Verdict: *//')
-  echo "$job ${verdict:-none (exit $code)}" >> "$eq_dir/verdict.txt"
-  [ "$code" -eq 0 ] || status=$code
+# Verdict of one proof from its log and exit status
+verdict_of() {
+  local code verdict
+  code=$(cat "$1.exit" 2>/dev/null || echo 5)
+  verdict=$(grep -h 'Verdict:' "$1.log" 2>/dev/null | tail -n 1 | sed 's/.*Verdict: *//')
+  echo "$code ${verdict:-none (exit $code)}"
+}
+
+# The RTL verdict is that of the first proof that failed, or else of the
+# first proof. Each part follows the two verdicts when the unit is split.
+rtl_code=
+rtl_verdict=
+part_lines=()
+for part in "${rtl_parts[@]}"; do
+  read -r code verdict <<< "$(verdict_of "$eq_dir/rtl/$part")"
+  part_lines+=("rtl:$part $verdict")
+  if [ -z "$rtl_code" ] || { [ "$rtl_code" -eq 0 ] && [ "$code" -ne 0 ]; }; then
+    rtl_code=$code
+    rtl_verdict=$verdict
+  fi
 done
+read -r route_code route_verdict <<< "$(verdict_of "$eq_dir/route/eqcheck")"
+
+status=0
+[ "$rtl_code" -eq 0 ] || status=$rtl_code
+[ "$route_code" -eq 0 ] || status=$route_code
+{
+  echo "rtl $rtl_verdict"
+  echo "route $route_verdict"
+  if [ ${#part_lines[@]} -gt 1 ]; then
+    printf '%s\n' "${part_lines[@]}"
+  fi
+} > "$eq_dir/verdict.txt"
 record equivalence $status
 cat "$eq_dir/verdict.txt"
 [ $status -eq 0 ] || exit 1

@@ -77,8 +77,9 @@ set libraries [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 ]
 
-# Register-file macros go last, as the first library sets the time unit
-foreach macro {fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64} {
+# Register-file and RAM macros go last, as the first library sets the time
+# unit
+foreach macro {fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64 fakeram7_256x256} {
   lappend libraries $lib_dir/$macro.lib
 }
 
