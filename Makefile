@@ -4,11 +4,17 @@
 
 # Each block has its own top, file list and constraints. Targets that take
 # one block use TOP (make synth TOP=fhc_txw_top); lint and elab take all.
-BLOCKS               := fhc_top fhc_txw_top
+BLOCKS               := fhc_top fhc_txw_top fhc_bfw_top
 RTL_LIST_fhc_top     := rtl/fhc.f
 RTL_LIST_fhc_txw_top := rtl/fhc_txw.f
+RTL_LIST_fhc_bfw_top := rtl/fhc_bfw.f
 SDC_fhc_top          := syn/fhc_top.sdc
 SDC_fhc_txw_top      := syn/fhc_txw_top.sdc
+SDC_fhc_bfw_top      := syn/fhc_bfw_top.sdc
+
+# The applicator's layout top: the reduced size in a wrapper of the same ports
+RTL_LIST_fhc_bfw_small := syn/fhc_bfw_small.f
+SDC_fhc_bfw_small      := syn/fhc_bfw_top.sdc
 
 TOP      ?= fhc_top
 RTL_LIST ?= $(RTL_LIST_$(TOP))
@@ -22,6 +28,10 @@ PNR_CONFIG ?= syn/config.mk
 PNR_UNITS  ?= fhc_mulaw_enc fhc_bfp_bank fhc_modcomp fhc_regs fhc_ingress \
               fhc_prb_exponent fhc_inline_check fhc_select_pack
 
+# Modules that stay apart through a unit's synthesis, so that its equivalence
+# is proved module by module (PNR_KEPT_<unit>)
+PNR_KEPT_fhc_modcomp := fhc_modcomp_lane
+
 include tools/tools.mk
 include tools/pnr.mk
 include dv/cover/coverage.mk
@@ -30,7 +40,8 @@ include formal/formal.mk
 
 export SIM_COCOTB_HOOK SIM_NETLIST_HOOK
 
-.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw coverage mutants formal versions clean
+.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw pnr-bfw coverage mutants formal \
+        versions clean
 
 all: lint test elab
 
@@ -38,9 +49,9 @@ all: lint test elab
 # Lint
 # =============================================================================
 
-MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv
+MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv syn/models/fakeram7_256x256.sv
 
-# Both shipped builds of every block: behavioural RAM and register-file macros
+# Both shipped builds of every block: behavioural RAMs and RAM macros
 lint: $(addprefix lint-,$(BLOCKS))
 
 lint-%:
@@ -89,6 +100,7 @@ synth:
 # cell models, after a fresh synthesis of the current RTL.
 GLS_SUITE_fhc_top     := gls
 GLS_SUITE_fhc_txw_top := txw_gls
+GLS_SUITE_fhc_bfw_top := bfw_gls
 
 GLS_SUITE       ?= $(GLS_SUITE_$(TOP))
 GLS_OUT         ?= build/tests
@@ -117,6 +129,11 @@ pnr-%:
 pnr-txw:
 	$(MAKE) --no-print-directory pnr TOP=fhc_txw_top PNR_UNITS=fhc_txw_top \
 	  PNR_DIR=build/pnr_txw
+
+# The applicator is laid out whole at eight antennas, through its wrapper top
+pnr-bfw:
+	$(MAKE) --no-print-directory pnr TOP=fhc_bfw_small PNR_UNITS=fhc_bfw_small \
+	  PNR_DIR=build/pnr_bfw
 
 versions:
 	$(TOOL_VERSIONS)
