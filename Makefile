@@ -97,10 +97,11 @@ synth:
 # =============================================================================
 
 # The synthesized top runs its own netlist suite from X with the platform's
-# cell models, after a fresh synthesis of the current RTL.
-GLS_SUITE_fhc_top     := gls
-GLS_SUITE_fhc_txw_top := txw_gls
-GLS_SUITE_fhc_bfw_top := bfw_gls
+# cell models, after a fresh synthesis of the current RTL. The applicator
+# runs at its layout size, through the wrapper top (make gls TOP=fhc_bfw_small).
+GLS_SUITE_fhc_top       := gls
+GLS_SUITE_fhc_txw_top   := txw_gls
+GLS_SUITE_fhc_bfw_small := bfw_gls
 
 GLS_SUITE       ?= $(GLS_SUITE_$(TOP))
 GLS_OUT         ?= build/tests
