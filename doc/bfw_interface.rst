@@ -299,7 +299,10 @@ full load with the output ready.
 
 The ingress holds s_axis_iq_tready low while no PRB slot is free, while a
 marked beat waits for its descriptor or for CTRL.ENABLE, and while it fills
-a short section with zero samples. The egress holds its beats while
+a short section with zero samples. The sample port has a two-beat input
+buffer, so s_axis_iq_tready falls no later than the second cycle after such
+a stall begins, and up to two further beats can be taken and held until the
+ingress resumes. The egress holds its beats while
 m_axis_out_tready is low, and the sequencer stops before a pass's last step
 when no result slot is free, so output backpressure reaches the sample port
 through the slots and never loses data.
@@ -525,7 +528,9 @@ The irq output is high while any STATUS bit from 8 to 17 and its IRQ_ENABLE
 bit are both set. A sticky bit reads 1, and irq is high if the bit is
 enabled, no later than the fourth cycle after the port transfer that
 completes its event (for example the unmarked sample beat, the last beat of
-a discarded weight transfer, or the output beat that saturates).
+a discarded weight transfer, or the output beat that saturates). DROPPED and
+UNLOADED have no such bound, because their events happen inside the block
+(a descriptor reaching the head of the queue, a PRB's first step).
 
 STATUS.IDLE is 1 when no descriptor is queued, no sample beat is held, no
 section is open (including a zero fill or a discard up to TLAST), both PRB
@@ -533,7 +538,10 @@ slots are empty, no step, result or output beat is in flight, no weight
 transfer is partly received or staged, and no clear is pending. The wait
 for a marked beat after a reset does not count as open. Software can clear
 CTRL.ENABLE, wait for IDLE and then reset the block without losing an
-accepted section.
+accepted section. Note that a descriptor queued for a section that has not
+started, or a marked beat waiting for the enable, keeps IDLE low while the
+enable is clear, so both sources must first be stopped at a section
+boundary.
 
 9.3 Counters
 ------------
@@ -566,7 +574,9 @@ outcome is:
 * A read in the cycle in which the counter increments returns either the old
   or the new value. The order is free.
 * A clear in the same cycle as an increment wins, so the counter reads 0
-  afterwards.
+  afterwards. Whether an event whose port transfer falls in the four cycles
+  up to the write's access phase is counted before or after the clear is
+  free.
 * Two events of one counter never meet, because every counter's event
   happens at most once a cycle.
 * A sticky bit that is set by an event in the same cycle as a write 1 to
