@@ -65,15 +65,15 @@ was reached. Test names are given as module and function.
    * - Layer counts 1 to 16, zero samples
      - 2.3, 4
      - ``test_bfw_arith.test_arithmetic``, ``test_bfw_random.test_random_traffic``
-     - ``c_out_prb_end``
+     - ``c_prb_one_layer``, ``c_prb_max_layers``
    * - Unloaded beams give zero weights and are counted per PRB and layer
      - 6.4
      - ``test_bfw_arith.test_arithmetic``, ``test_bfw_small.test_small_random``
-     - None
+     - ``c_beam_unloaded``
    * - Output layout, TUSER fields, TLAST on the last beat of a section
      - 2.5
      - Every test
-     - ``c_out_section_end``
+     - ``c_out_prb_end``, ``c_out_section_end``
    * - TVALID and the payload held until taken
      - 2.5
      - ``test_bfw_random.test_random_traffic``, ``test_bfw_small.test_small_random``
@@ -81,7 +81,7 @@ was reached. Test names are given as module and function.
    * - Section order, no PRB lost, repeated or reordered
      - 5.1
      - ``test_bfw_random.test_random_traffic``, ``test_bfw_random.test_longest_section``
-     - ``c_out_back_to_back``
+     - ``c_prb_back_to_back``, ``c_out_back_to_back``
    * - One-PRB sections and a 273-PRB section
      - 5.1
      - ``test_bfw_random.test_longest_section``
@@ -90,7 +90,7 @@ was reached. Test names are given as module and function.
        cycle in the steady state
      - 5.2
      - ``test_bfw_rate.test_full_rate``
-     - ``c_out_back_to_back``
+     - ``c_pass_back_to_back``, ``c_out_back_to_back``
    * - One PRB every max(2L, 12) cycles at L = 1, 6 and 8
      - 5.2
      - ``test_bfw_rate.test_reduced_layers``
@@ -106,35 +106,65 @@ was reached. Test names are given as module and function.
    * - Output backpressure reaching the sample port without loss
      - 5.3
      - ``test_bfw_random.test_random_traffic``
-     - ``c_iq_stalled``
+     - ``c_out_held_slots_full``, ``c_prb_slots_full``, ``c_iq_stalled``,
+       ``c_iq_stalled_slots_full``
+   * - Last step of a pass held until a result slot is free, all three
+       slots in use
+     - 5.2, 5.3
+     - ``test_bfw_random.test_random_traffic``
+     - ``c_credit_stall``, ``c_result_slots_full``
+   * - Result sent straight to the output register with every slot empty,
+       and queued behind an occupied slot
+     - 5.2
+     - ``test_bfw_rate.test_full_rate``, ``test_bfw_random.test_random_traffic``
+     - ``c_result_bypass``, ``c_result_queued``
    * - Weights written at PRB boundaries, one table state for a PRB, old
        or new weights for a write to a beam in use
      - 5.1, 6.2
      - ``test_bfw_random.test_random_traffic``, ``test_bfw_rate.test_write_per_prb``
-     - ``c_weight_last``
+     - ``c_weight_written``, ``c_weight_written_job_waiting``,
+       ``c_boundary_wait``
    * - Weight transfer framing and discards (an 8-antenna transfer is one
        beat)
      - 6.1
      - ``test_bfw_small.test_small_random``
-     - ``c_weight_stalled``
+     - ``c_weight_beat``, ``c_weight_discarded``, ``c_weight_stalled``
    * - CLEAR_BEAMS with weight transfers running
      - 6.3
      - ``test_bfw_small.test_small_random``
-     - None
+     - ``c_clear_applied``
+   * - CLEAR_BEAMS meeting a staged beam and a partly received transfer,
+       waiting for a PRB in progress, and written twice before it applies
+     - 6.3
+     - ``test_bfw_beams.test_clear_staged_beam``, ``test_bfw_beams.test_clear_edges``
+     - ``c_clear_staged``, ``c_clear_partial_transfer``, ``c_clear_waits_prb``,
+       ``c_clear_again``
    * - Every framing case of Section 7.1 and tag outcomes of Section 7.2 in
        random traffic
      - 7.1, 7.2
      - ``test_bfw_small.test_small_random``
-     - ``c_iq_marked``, ``c_iq_last``
+     - ``c_iq_marked``, ``c_iq_last``, ``c_desc_dropped``, ``c_section_invalid``,
+       ``c_section_short``, ``c_section_long``, ``c_orphan_desc``,
+       ``c_orphan_section``, ``c_marked_in_section``, ``c_zero_fill``,
+       ``c_discard_to_tlast``, ``c_discard_to_marked``
+   * - Invalid and orphan sections of one beat, the marked beat carrying
+       TLAST
+     - 7.1, 7.2
+     - ``test_bfw_one_beat.test_one_beat_discards``
+     - ``c_section_invalid``, ``c_orphan_section``
    * - Descriptor queue and marked beats waiting for descriptors
      - 2.2, 7.1
      - ``test_bfw_random.test_random_traffic``, ``test_bfw_small.test_small_random``
-     - ``c_desc_stalled``
+     - ``c_desc_taken``, ``c_desc_stalled``, ``c_marked_waits_desc``
+   * - CTRL.ENABLE clear: descriptors held and a marked beat waiting
+     - 5.4
+     - ``test_bfw_regs.test_enable``
+     - ``c_desc_disabled``, ``c_marked_waits_enable``
    * - Reset in mid-traffic: outputs low in reset, nothing old after it,
        TREADYs high from the first edge, valid bits cleared
      - 8
      - ``test_bfw_reset.test_reset_in_traffic``, ``test_bfw_small.test_small_random``
-     - None
+     - ``c_reset_in_traffic``
    * - APB read in the first cycle after release returns the reset value
      - 8, 9.2
      - ``test_bfw_reset.test_reset_in_traffic``
@@ -142,7 +172,12 @@ was reached. Test names are given as module and function.
    * - Discard until a marked beat after reset, counted as unmarked
      - 7.1, 8
      - ``test_bfw_reset.test_reset_in_traffic``, ``test_bfw_small.test_small_random``
-     - None
+     - ``c_unmarked``
+   * - Unmapped addresses answered with PSLVERR, interrupt from an enabled
+       sticky bit
+     - 2.6, 9.2
+     - ``test_bfw_regs.test_unmapped_and_read_only``, ``test_bfw_regs.test_sticky_and_irq``
+     - ``c_apb_error``, ``c_apb_write``, ``c_irq``
    * - Every counter, and its wrap at the counter width
      - 9.3, 10
      - ``test_bfw_small.test_small_random``
