@@ -81,7 +81,9 @@ m_axis_rel_tuser    out    1      Late flag (Section 5.3)
 ----------------
 
 The time outputs are registered and show the air-interface time of the
-current cycle. They are meaningful only while ``time_valid`` is high.
+current cycle. Each is driven straight from a flop, so it can be sampled in
+another clock domain without a glitch. They are meaningful only while
+``time_valid`` is high.
 
 ==============  =====  =====  ==============================================
 Signal          Dir    Width  Description

@@ -19,7 +19,9 @@ configuration, ``txw_scaled`` a configuration with short symbols and a
 second of 18,240 cycles for PPS, holdover, wrap and long-disable cases, and
 ``txw_small`` two classes with a queue depth of 8. The ``txw_top`` suite
 also binds ``fhc_txw_release_sva.sv``, the simulation form of the release
-proofs of ``make formal``. The timer, the class
+proofs of ``make formal``, and ``fhc_txw_counter_sva.sv``, which checks
+every counter read against the events counted since the last clear. The
+timer, the class
 queue, the release unit and the registers also have unit suites under
 ``dv/tests/txw_unit``, each checked by its own model written from the
 specification. ``txw_gls`` runs the synthesized netlist (``make gls
@@ -55,6 +57,19 @@ exercise it.
    * - Holdover and resynchronization
      - txw_scaled
      - ``test_txw_time``: ``test_holdover``, ``test_resync``
+   * - RESYNC with its effect cycle in each cycle from PPS edge E to one
+       cycle after the alignment cycle, where the edge would jump and
+       where it would be absorbed
+     - txw_scaled
+     - ``test_txw_pps_window``: ``test_resync_around_edge``
+   * - PPS_DELAY, FRAME_OFFSET and PPS_TOLERANCE written 6 cycles before
+       edge E and 2 cycles after the alignment cycle
+     - txw_scaled
+     - ``test_txw_pps_window``: ``test_settings_outside_guard``
+   * - ``tai_seconds`` changing in each cycle from E - 6 to E + 9, inside,
+       on and outside its hold window
+     - txw_scaled
+     - ``test_txw_pps_window``: ``test_seconds_hold_window``
    * - Exact opening, burst rate, intake rate
      - txw_top, txw_unit/release
      - ``test_txw_release``: ``test_exact_opening``,
@@ -87,6 +102,15 @@ exercise it.
    * - Queue fill, stall and flush
      - txw_unit/queue, txw_small
      - ``test_txw_queue``, ``test_txw_small``
+   * - LEVEL within 4 cycles of a transfer, until 5 cycles before a
+       presentation, and clear of presented and flushed requests
+     - txw_top
+     - ``test_txw_level``: ``test_level_bound``
+   * - Counter reads and wrap past 2^32, proved for the scheduler's and the
+       engine's register units
+     - formal, txw_top
+     - ``counters.sby`` tasks ``txw`` and ``engine``;
+       ``fhc_txw_counter_sva.sv`` in every test of txw_top
 
 3 Coverage
 ==========

@@ -28,6 +28,7 @@ module fhc_txw_regs
     output logic                    apb_pslverr,
 
     output ctrl_t ctrl,
+    output logic  resync_next,
 
     input time_t        now_time,
     input timer_evt_t   timer_evt,
@@ -249,6 +250,9 @@ module fhc_txw_regs
       end
     end
   end
+
+  // The timer registers its lock outputs from the RESYNC write's access phase
+  assign resync_next = write_ctrl & write_ones[CTRL_RESYNC_BIT];
 
   // ===========================================================================
   // Status, phase error and interrupt

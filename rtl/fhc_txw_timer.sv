@@ -16,6 +16,7 @@ module fhc_txw_timer
     input logic      [TAI_W-1:0] tai_seconds,
     input txw_ctrl_t             ctrl,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                  resync_next,
 
     // Time and events to the other units
     output txw_time_t      now_time,
@@ -381,8 +382,26 @@ module fhc_txw_timer
     timer_evt.error       = error_q;
   end
 
-  assign sym_tick      = sym_start_q & locked;
-  assign time_valid    = locked;
+  // Each time output leaves a flop of its own. The lock of the next cycle
+  // needs the RESYNC write in its access phase, a cycle before the pulse.
+  logic valid_next;
+  logic time_valid_q;
+  logic sym_tick_q;
+
+  assign valid_next = (load | locked) & ~resync_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_valid_q <= 1'b0;
+      sym_tick_q   <= 1'b0;
+    end else begin
+      time_valid_q <= valid_next;
+      sym_tick_q   <= valid_next & (load | sym_end);
+    end
+  end
+
+  assign sym_tick      = sym_tick_q;
+  assign time_valid    = time_valid_q;
   assign time_frame    = frame_q;
   assign time_subframe = subframe_q;
   assign time_slot     = slot_q;
@@ -440,6 +459,19 @@ module fhc_txw_timer
     longint'(now_q) < PERIOD && symbol_q <= SYMBOL_END && subframe_q <= SUBFRAME_END
         && longint'(frame_q) < longint'(CFG.sfn_frames))
   else $error("time counter out of range");
+
+  a_valid_is_lock :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) time_valid == locked)
+  else $error("time_valid differs from the lock");
+
+  a_tick_is_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    sym_tick == (sym_start_q && locked))
+  else $error("sym_tick differs from the symbol start");
+
+  a_resync_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) resync_next |=> ctrl.resync)
+  else $error("RESYNC effect cycle not after its access phase");
 
   a_tick_locked :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sym_tick |-> time_valid)

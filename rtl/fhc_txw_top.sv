@@ -58,6 +58,7 @@ module fhc_txw_top
   // ===========================================================================
 
   txw_ctrl_t                                  ctrl;
+  logic                                       resync_next;
   txw_time_t                                  now_time;
   txw_timer_evt_t                             timer_evt;
   txw_req_evt_t                               req_evt;
@@ -104,6 +105,7 @@ module fhc_txw_top
       .pps          (pps),
       .tai_seconds  (tai_seconds),
       .ctrl         (ctrl),
+      .resync_next  (resync_next),
       .now_time     (now_time),
       .timer_evt    (timer_evt),
       .sym_tick     (sym_tick),
@@ -243,6 +245,7 @@ module fhc_txw_top
       .apb_pready     (apb_pready),
       .apb_pslverr    (apb_pslverr),
       .ctrl           (ctrl),
+      .resync_next    (resync_next),
       .now_time       (now_time),
       .timer_evt      (timer_evt),
       .req_evt        (req_evt),

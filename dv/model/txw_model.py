@@ -656,6 +656,7 @@ class TxwTimeModel:
         events += [(cycle, 2, edge) for edge, cycle in self._candidates()]
         events.sort(key=lambda item: (item[0], item[1]))
 
+        resyncs = set(registers.resyncs)
         self._locked = False
         self._segment = None
         self._last_alignment = None
@@ -666,6 +667,9 @@ class TxwTimeModel:
                 self._unlock(cycle)
             elif kind == 1:
                 self._unlock(cycle)
+            elif cycle in resyncs:
+                # A RESYNC in the alignment cycle wins, and the next alignment locks
+                self.cancelled.append((item, "resync"))
             else:
                 self._align(cycle, item)
         self._check_holdover(self.end + 1, False)
