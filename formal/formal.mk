@@ -17,7 +17,17 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 txw/txw.sby:time \
                 txw/txw.sby:cover \
                 txw/txw.sby:intake \
-                txw/txw.sby:intake_cover
+                txw/txw.sby:intake_cover \
+                counters/counters.sby:txw \
+                counters/counters.sby:engine \
+                bfw/bfw.sby:buffer \
+                bfw/bfw.sby:buffer_cover \
+                bfw/bfw.sby:ingress \
+                bfw/bfw.sby:ingress_cover \
+                bfw/bfw.sby:result \
+                bfw/bfw.sby:result_cover \
+                bfw/bfw.sby:table \
+                bfw/bfw.sby:table_cover
 
 FORMAL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUT   := $(abspath $(FORMAL_DIR))
