@@ -216,8 +216,140 @@ the last two PRBs of a run are left out of the steady state.
 4 Unit suites and error, beam-table and register tests
 ======================================================
 
-.. note::
+The suites below add the unit testbenches of the lane and the sequencer,
+and top-level tests of the error cases, the beam table and the registers.
+``bfw_errors`` checks every good section against explicit expected rows
+as well as the model, and checks exact counter and sticky values. The lane
+testbench compares every result with its own integer arithmetic written
+from Section 4, and the sequencer testbench runs Python models of the PRB
+buffer, the beam table and the egress around the unit.
 
-   This section is to be completed with the rows of the unit suites
-   (``bfw_unit``) and of the ``bfw_errors`` suite (framing, beam-table and
-   register tests), once their list of tests and rules is settled.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Feature or rule
+     - Section
+     - Test
+   * - Descriptor with layers 0 or count 0 dropped at the queue head, takes no section, counted DROPPED
+     - 3.2, 7.1
+     - ``test_bfw_framing.test_descriptor_errors``
+   * - BFW-4: L 0 with start + count 300, L 20 with count 0, L 0 and count 0 (dropped); L 17 with a valid count (invalid)
+     - 3.2, 7.1
+     - ``test_bfw_framing.test_descriptor_errors``
+   * - Invalid descriptor (L > 16, start + count > 273) pairs and its section is discarded to TLAST or the next mark, counted INVALID; start + count = 273 is valid
+     - 3.2, 7.1
+     - ``test_bfw_framing.test_descriptor_errors``
+   * - TLAST early (mid-layer, at a PRB boundary, one beat short, on the marked beat): zero fill to prb_count, counted SHORT
+     - 7.1
+     - ``test_bfw_framing.test_sample_framing``
+   * - BFW-2: count 4, L 2, beats 0 to 7 without TLAST then a mark; same mark mid-PRB and mid-layer: zero fill, TLAST on the last PRB
+     - 7.1
+     - ``test_bfw_framing.test_sample_framing``
+   * - TLAST missing: close after prb_count, discard to TLAST or next mark, counted LONG once
+     - 7.1
+     - ``test_bfw_framing.test_sample_framing``
+   * - Unmarked beats where a section should start: discarded, counted per beat
+     - 7.1
+     - ``test_bfw_framing.test_sample_framing``
+   * - Samples before their descriptor: the mark waits (TREADY low)
+     - 5.3, 7.1
+     - ``test_bfw_framing.test_sample_framing``
+   * - Good sections after each error arrive whole
+     - 5.1
+     - ``all of test_bfw_framing``
+   * - Tag distance 1 to 7 (1, 3, 7 lost sections): ORPHAN_DESC
+     - 7.2
+     - ``test_bfw_framing.test_section_tags``
+   * - Tag distance 8 to 15 (1 and 8 lost descriptors, mixed case): ORPHAN_SEC
+     - 7.2
+     - ``test_bfw_framing.test_section_tags``
+   * - Discard until a mark after reset, counted UNMARKED per beat
+     - 7.1, 8
+     - ``test_bfw_framing.test_discard_after_reset``
+   * - Weight transfer errors: TUSER change (mid and last beat), early TLAST, missing TLAST (with extra beats, and running into a good transfer that is swallowed), each followed by a good transfer of the same beam; nothing of a bad transfer written
+     - 6.1
+     - ``test_bfw_beams.test_transfer_errors``
+   * - BFW-3: beam staged while a PRB runs, CLEAR_BEAMS before its boundary: discarded and counted, unloaded after; second clear has no further effect; TREADY low until the clear applies
+     - 6.3
+     - ``test_bfw_beams.test_clear_staged_beam``
+   * - Transfers ending 3 cycles before to 3 cycles after a CLEAR_BEAMS access phase, sequencer idle and held inside a PRB
+     - 6.3
+     - ``test_bfw_beams.test_clear_edges``
+   * - Two transfers to one beam: the later holds
+     - 6.1
+     - ``test_bfw_beams.test_two_transfers``
+   * - Writes to beams in use: one table state per PRB, old or new
+     - 5.1, 6.2
+     - ``test_bfw_beams.test_writes_in_use``
+   * - BFW-5: one PRB, L 1, unloaded beam counts UNLOADED 1; once per PRB and layer
+     - 4, 6.4
+     - ``test_bfw_beams.test_unloaded_count``
+   * - ID, VERSION, CONFIG, reset values of every register, address bits 1:0 ignored
+     - 9.1, 9.2
+     - ``test_bfw_regs.test_map_and_reset``
+   * - One wait state on every read, none on writes
+     - 2.6
+     - ``every test of test_bfw_regs (Access helper)``
+   * - Unmapped addresses (including aliases of mapped offsets in the low bits): PSLVERR, read 0, no effect
+     - 2.6, 9.1
+     - ``test_bfw_regs.test_unmapped_and_read_only``
+   * - Writes to read-only registers ignored without error
+     - 2.6
+     - ``test_bfw_regs.test_unmapped_and_read_only``
+   * - PSTRB byte writes (IRQ_ENABLE, CTRL, STATUS W1C), unlisted bits read 0, command bits read 0
+     - 2.6, 9.2
+     - ``test_bfw_regs.test_byte_strobes``
+   * - Each of the ten sticky bits and its counter, IRQ_ENABLE per bit, irq, W1C of other bits and own bit, sticky timing
+     - 9.2, 9.3
+     - ``test_bfw_regs.test_sticky_and_irq``
+   * - Sticky set and W1C in one cycle: bit stays set
+     - 9.3
+     - ``test_bfw_regs.test_set_and_clear_together``
+   * - STATS_CLEAR zeroes counters, leaves sticky bits; clear in mid-stream
+     - 9.3
+     - ``test_bfw_regs.test_stats_clear``
+   * - CTRL.ENABLE clear: no descriptor taken, no section starts, section in progress completes, weights taken
+     - 5.4
+     - ``test_bfw_regs.test_enable``
+   * - STATUS.IDLE low with a descriptor queued, a partial weight transfer, a section open, an output beat waiting; high after drain and while waiting for a mark after reset
+     - 9.2
+     - ``test_bfw_regs.test_idle``
+   * - Lane arithmetic: full-scale products every L and shift, ties at every shift both parities, saturation edges, random passes, gaps, back to back, reset mid-pass, constant latency MAC_DEPTH - 2
+     - 4, lane ports
+     - ``test_bfw_lane`` (6 tests)
+   * - Sequencer steps, release, boundaries, credits, rslot order, stalls, no-bubble, 2L cycles, max(2L, 12) per PRB (BFW-1 at unit level), reset
+     - 5.2, 6.2, sequencer ports
+     - ``test_bfw_sequencer`` (7 tests)
+   * - Sticky bit and irq of an ingress event whose beat waits behind a zero fill or full PRB slots (known failure)
+     - 9.2
+     - ``test_bfw_probe_events.test_unmarked_behind_fill``, ``test_bfw_probe_events.test_short_behind_full_slots``
+   * - Every queue full with the output held, PRB limit 273 and 274, L = 1, full-scale saturation
+     - 3.2, 5.3
+     - ``test_bfw_probe_edges.test_full_queues_held_output``
+   * - CTRL.ENABLE cleared mid-PRB, during a zero fill, during a discard and with a marked beat waiting
+     - 5.4
+     - ``test_bfw_probe_edges.test_enable_at_each_point``
+   * - STATUS.IDLE never 1 while work is in flight
+     - 9.2
+     - ``test_bfw_probe_edges.test_idle_in_flight``, ``test_bfw_idle_window.test_idle_through_prb``
+   * - CLEAR_BEAMS swept against a weight write and a PRB arrival
+     - 6.3
+     - ``test_bfw_probe_edges.test_clear_meets_write_and_start``
+   * - PRB rate and latency at 2 to 5 layers
+     - 5.2
+     - ``test_bfw_probe_rate.test_latency_mid_layers``
+   * - Invalid and orphan sections of one beat with TLAST on the mark
+     - 7.1, 7.2
+     - ``test_bfw_one_beat.test_one_beat_discards``
+   * - Beam IDs at and above the beam count at 40 beams (descriptor and weight transfer)
+     - 3.2, 6.1
+     - ``test_bfw_beam_limit.test_beam_limit``
+   * - Netlist from X: every control output known and at its reset value, ID read in the first cycle after reset, short traffic against the model
+     - 8
+     - ``bfw_gls``: ``test_reset_from_x``, ``test_traffic``
+
+The probe tests are in ``bfw_probe``, the one-beat test in ``bfw_cover``,
+the beam-limit and idle tests in ``bfw_mutant_kill`` (with a testbench at 40
+beams), and the netlist tests in ``bfw_gls``, which ``make gls
+TOP=fhc_bfw_small`` runs.
