@@ -243,6 +243,16 @@ A PPS edge detected while an earlier one is still counting down its
 PPS_DELAY restarts the countdown, and only the later edge aligns. PPS_DELAY
 must therefore be below one second less PPS_LATENCY.
 
+The guarded cycles of edge E run from 4 cycles before edge E to the
+alignment cycle of E, placed with the PPS_DELAY in force before the write. A
+write of PPS_DELAY, FRAME_OFFSET or PPS_TOLERANCE whose effect cycle falls in
+the guarded cycles is applied to the alignment of E with either its old or
+its new value, and the whole outcome of that alignment (time outputs, LOCKED,
+PPS_ERROR and TIME_JUMP) follows that one value. Every later edge uses the
+new value. A write whose effect cycle comes before the guarded cycles applies
+to edge E, and one whose effect cycle comes after them applies from the next
+edge on.
+
 4.2 Time counters
 -----------------
 
@@ -582,8 +592,6 @@ Limit                                      Rule
 =========================================  ===================================
 OPEN_ADVANCE, CLOSE_ADVANCE                Below P/2
 PPS_DELAY                                  Below one second less PPS_LATENCY
-PPS_DELAY, FRAME_OFFSET, PPS_TOLERANCE     Not written from 4 cycles before a
-                                           PPS edge to its alignment cycle
 Class advances and enable                  Unchanged while requests of the
                                            class are in the intake
 Window open time                           Less than P/2 ahead of ``now``

@@ -66,6 +66,14 @@ exercise it.
        edge E and 2 cycles after the alignment cycle
      - txw_scaled
      - ``test_txw_pps_window``: ``test_settings_outside_guard``
+   * - PPS_DELAY, FRAME_OFFSET and PPS_TOLERANCE written in each cycle from
+       E - 4 to the alignment cycle (PPS_DELAY and PPS_TOLERANCE raised and
+       lowered), with the timer locked, and unlocked for PPS_DELAY and
+       FRAME_OFFSET. Each trial must match the model with the old or the
+       new value at E and the new value at the next edge
+     - txw_scaled
+     - ``test_txw_pps_window``: ``test_delay_in_guard``,
+       ``test_frame_offset_in_guard``, ``test_tolerance_in_guard``
    * - ``tai_seconds`` changing in each cycle from E - 6 to E + 9, inside,
        on and outside its hold window
      - txw_scaled

@@ -2,9 +2,12 @@
 # test_txw_pps_window.py : register writes and seconds around a PPS edge
 # =============================================================================
 
+from dataclasses import dataclass, field, replace
+
 import cocotb
 
 from model import txw_model
+from model.txw_model import TxwRegisters, TxwTimeModel
 from scaled_common import CFG, read_status, start, watchdog
 
 DELAY = 8
@@ -270,3 +273,183 @@ async def test_seconds_hold_window(dut):
     if len(frames) != 16:
         errors.append(f"model saw {len(frames)} alignments, expected 16")
     assert not errors, "\n".join(errors)
+
+
+# =============================================================================
+# Timer settings written inside the guarded cycles
+# =============================================================================
+
+GUARD_LEAD = 4
+GUARD_CYCLES = GUARD_LEAD + CFG.pps_latency + DELAY + 1
+TRIAL_CYCLES = 320
+STATUS_TIMER = (txw_model.STATUS_LOCKED | txw_model.STATUS_HOLDOVER
+                | txw_model.STATUS_TIME_JUMP | txw_model.STATUS_MISSING_PPS)
+REGISTER_NAMES = {txw_model.PPS_DELAY: "PPS_DELAY",
+                  txw_model.FRAME_OFFSET: "FRAME_OFFSET",
+                  txw_model.PPS_TOLERANCE: "PPS_TOLERANCE"}
+
+
+@dataclass
+class GuardTrial:
+    label: str
+    start: int
+    edge: int
+    next_edge: int = 0
+    end: int = 0
+    write: int = 0
+    reads: list = field(default_factory=list)
+
+
+def guard_offsets(delay=DELAY):
+    """Effect cycles from E - 4 to the alignment cycle of E, relative to E."""
+    return range(-GUARD_LEAD, latency(delay) + 1)
+
+
+def model_with(env, trial, cycle):
+    """Time model of the run with the trial's write moved to another cycle."""
+    writes = list(env.writes)
+    writes[trial.write] = replace(writes[trial.write], cycle=cycle)
+    registers = TxwRegisters(CFG, writes, env.resets)
+    return TxwTimeModel(CFG, registers, env.edges(), trial.end)
+
+
+def expected_status(model, cleared, cycle):
+    status = 0
+    if model.locked(cycle):
+        status |= txw_model.STATUS_LOCKED
+    if model.holdover(cycle):
+        status |= txw_model.STATUS_HOLDOVER
+    if any(cleared <= jump < cycle for jump in model.time_jumps):
+        status |= txw_model.STATUS_TIME_JUMP
+    if any(cleared <= entry < cycle for entry, _ in model.holdovers):
+        status |= txw_model.STATUS_MISSING_PPS
+    return status
+
+
+def trial_alignments(model, trial):
+    return [(item.edge, item.cycle, item.frame, item.kind, item.error)
+            for item in model.alignments if item.edge in (trial.edge, trial.next_edge)]
+
+
+def mismatches(env, model, trial):
+    """Everything seen in the trial that the given model does not predict."""
+    found = model.check_outputs(env.monitor.arrays, trial.start, trial.end, limit=3)
+    for cleared, cycle, status, pps_error in trial.reads:
+        want_status = expected_status(model, cleared, cycle)
+        want_error = model.pps_error(cycle)
+        if status & STATUS_TIMER != want_status or pps_error != want_error:
+            found.append(f"cycle {cycle}: STATUS {status & STATUS_TIMER:#06x}, PPS_ERROR "
+                         f"{CFG.fold(pps_error)}, expected {want_status:#06x} and "
+                         f"{CFG.fold(want_error)}")
+    return found
+
+
+async def read_timer(env, trial, cleared):
+    cycle = env.cycle
+    pps_error = await env.read_data(txw_model.PPS_ERROR)
+    status = await read_status(env)
+    trial.reads.append((cleared, cycle, status, pps_error))
+
+
+async def guard_trial(env, offset, register, old, new, locked):
+    """Locked at a known phase or unlocked, then edge E with the register
+    written from old to new in effect cycle E + offset, then edge E2 well
+    clear of it."""
+    timer = "locked" if locked else "unlocked"
+    label = f"{REGISTER_NAMES[register]} {old} to {new} at E {offset:+d}, {timer}"
+    await env.write(register, old)
+    delay = old if register == txw_model.PPS_DELAY else DELAY
+    delay_next = new if register == txw_model.PPS_DELAY else DELAY
+
+    # Lock or unlock, then edge E with the write in its guarded cycles. The
+    # trial is checked from the RESYNC on, because the outcome of the trial
+    # before it may be either one.
+    await clear_status(env)
+    cleared = env.cycle
+    start = env.cycle + 4
+    if locked:
+        await relock(env, delay=delay)
+    else:
+        await env.write_at(start, txw_model.CTRL,
+                           txw_model.CTRL_RESYNC | txw_model.CTRL_ENABLE)
+    trial = GuardTrial(label, start, edge_at(env, env.cycle + SPACING))
+    trial.write = len(env.writes)
+    await env.write_at(trial.edge + offset, register, new)
+    guard_end = trial.edge + latency(delay)
+    settled = max(guard_end, trial.edge + latency(delay_next))
+    await env.until(settled + 4)
+    await read_timer(env, trial, cleared)
+
+    # Edge E2 with the new value
+    await clear_status(env)
+    cleared = env.cycle
+    trial.next_edge = edge_at(env, env.cycle + SPACING)
+    await env.until(trial.next_edge + latency(delay_next) + 4)
+    await read_timer(env, trial, cleared)
+    trial.end = env.cycle
+
+    # Either outcome at E, the new value at E2
+    errors = []
+    old_model = model_with(env, trial, settled + 1)
+    new_model = model_with(env, trial, trial.edge - GUARD_LEAD - 1)
+    if trial_alignments(old_model, trial) == trial_alignments(new_model, trial):
+        errors.append(f"{label}: the model gives one outcome for the old and the new "
+                      f"value, so the trial cannot tell them apart")
+    old_errors = mismatches(env, old_model, trial)
+    new_errors = mismatches(env, new_model, trial)
+    outcome = "new" if not new_errors else "old" if not old_errors else "neither"
+    if old_errors and new_errors:
+        errors.append(f"{label}: outcome is neither the old nor the new value "
+                      f"(edge E {trial.edge}, E2 {trial.next_edge})")
+        errors += [f"  old value: {text}" for text in old_errors]
+        errors += [f"  new value: {text}" for text in new_errors]
+    return errors, outcome
+
+
+async def guard_sweep(dut, register, changes):
+    trials = sum(len(guard_offsets(old if register == txw_model.PPS_DELAY else DELAY))
+                 for old, _, _ in changes)
+    env = await start(dut, trials * TRIAL_CYCLES + 200)
+    await env.write(txw_model.PPS_DELAY, DELAY)
+    await env.write(txw_model.PPS_TOLERANCE, 1)
+    errors = []
+    for old, new, locked in changes:
+        delay = old if register == txw_model.PPS_DELAY else DELAY
+        outcomes = []
+        for offset in guard_offsets(delay):
+            found, outcome = await guard_trial(env, offset, register, old, new, locked)
+            errors += found
+            outcomes.append(f"{offset:+d}:{outcome}")
+        timer = "locked" if locked else "unlocked"
+        dut._log.info(f"{REGISTER_NAMES[register]} {old} to {new}, {timer}, outcome by "
+                      f"offset from E: {' '.join(outcomes)}")
+    errors += env.violations
+    dut._log.info(f"{trials} trials in {env.cycle} cycles")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(**watchdog(4 * GUARD_CYCLES * TRIAL_CYCLES + 200))
+async def test_delay_in_guard(dut):
+    """PPS_DELAY lowered and raised in each cycle from E - 4 to the
+    alignment cycle of E, with the timer locked and unlocked. The lowered
+    value puts the new alignment cycle before some of the writes."""
+    await guard_sweep(dut, txw_model.PPS_DELAY,
+                      [(DELAY, 3, True), (DELAY, 14, True), (DELAY, 3, False),
+                       (DELAY, 14, False)])
+
+
+@cocotb.test(**watchdog(2 * GUARD_CYCLES * TRIAL_CYCLES + 200))
+async def test_frame_offset_in_guard(dut):
+    """FRAME_OFFSET changed in each cycle from E - 4 to the alignment cycle
+    of E. With the timer locked both values give a time jump with different
+    frames, and unlocked they lock to different frames."""
+    await guard_sweep(dut, txw_model.FRAME_OFFSET, [(0, 5, True), (0, 5, False)])
+
+
+@cocotb.test(**watchdog(2 * GUARD_CYCLES * TRIAL_CYCLES + 200))
+async def test_tolerance_in_guard(dut):
+    """PPS_TOLERANCE widened and narrowed in each cycle from E - 4 to the
+    alignment cycle of E, so that one value absorbs the edge and the other
+    makes it a time jump."""
+    await guard_sweep(dut, txw_model.PPS_TOLERANCE,
+                      [(1, WIDE_TOLERANCE, True), (WIDE_TOLERANCE, 1, True)])
