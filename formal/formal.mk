@@ -34,26 +34,21 @@ FORMAL_OUT   := $(abspath $(FORMAL_DIR))
 
 .PHONY: formal
 
-# Every task must end in PASS. A task that times out, errors or returns
-# UNKNOWN fails the target like a counterexample does. Yosys's abc can hang
-# with a long TMPDIR, so it is set to /tmp.
+# Tasks run side by side, each on its own prefix, and their summaries are
+# printed in list order. Every task must end in PASS. A task that times out,
+# errors or returns UNKNOWN fails the target like a counterexample does.
+FORMAL_JOBS ?= $(shell jobs=$$(( $$(nproc) / 2 )); echo $$(( jobs > 0 ? jobs : 1 )))
+
 formal:
 	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/*.summary $(FORMAL_OUT)/*.result
+	@printf '%s\n' $(FORMAL_TASKS) | \
+	  xargs -P $(FORMAL_JOBS) -I {} $(FORMAL_ROOT)/run_task.sh $(FORMAL_ROOT) $(FORMAL_OUT) {}
 	@failed=0; \
 	for entry in $(FORMAL_TASKS); do \
-	  file=$${entry%%:*}; task=$${entry##*:}; \
-	  job=$$(basename $$file .sby); dir=$(FORMAL_ROOT)/$$(dirname $$file); \
-	  prefix=$(FORMAL_OUT)/$$job; \
-	  (cd $$dir && TMPDIR=/tmp sby -f --prefix $$prefix $$job.sby $$task) \
-	    > $(FORMAL_OUT)/$${job}_$$task.log 2>&1; \
-	  status=$$(cut -d' ' -f1 $${prefix}_$$task/status 2>/dev/null || echo ERROR); \
-	  mode=$$(awk '$$1 == "mode" {print $$2}' $${prefix}_$$task/config.sby 2>/dev/null); \
-	  depth=$$(awk '$$1 == "depth" {print $$2}' $${prefix}_$$task/config.sby 2>/dev/null); \
-	  case $$mode in prove) bound=unbounded;; *) bound="depth $${depth:-20}";; esac; \
-	  (cd $$dir && sby --prefix $$prefix $$job.sby $$task --statusfmt csv --latest 2>/dev/null) | \
-	    awk -F, -v task=$$job:$$task -v bound="$$bound" \
-	      'NR > 1 { sub(/^[^.]*\./, "", $$5); printf "%-24s %-22s %-8s %s\n", task, $$5, $$8, bound }'; \
-	  printf "%-24s %-22s %-8s %s\n" $$job:$$task "(task)" $$status "$$bound"; \
-	  if [ "$$status" != PASS ]; then failed=1; fi; \
+	  file=$${entry%%:*}; task=$${entry##*:}; job=$$(basename $$file .sby); \
+	  cat $(FORMAL_OUT)/$${job}_$$task.summary 2>/dev/null || echo "$$entry: no summary"; \
+	  result=$$(cat $(FORMAL_OUT)/$${job}_$$task.result 2>/dev/null); \
+	  if [ "$$result" != PASS ]; then failed=1; fi; \
 	done; \
 	exit $$failed
