@@ -34,16 +34,17 @@ FORMAL_OUT   := $(abspath $(FORMAL_DIR))
 
 .PHONY: formal
 
-# Tasks run side by side, each on its own prefix, and their summaries are
-# printed in list order. Every task must end in PASS. A task that times out,
-# errors or returns UNKNOWN fails the target like a counterexample does.
+# Tasks run side by side in list order, so the long packer proofs start
+# first, and their summaries are printed in list order. Every task must end
+# in PASS. A task that times out, errors or returns UNKNOWN fails the target
+# like a counterexample does.
 FORMAL_JOBS ?= $(shell jobs=$$(( $$(nproc) / 2 )); echo $$(( jobs > 0 ? jobs : 1 )))
 
 formal:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -f $(FORMAL_OUT)/*.summary $(FORMAL_OUT)/*.result
 	@printf '%s\n' $(FORMAL_TASKS) | \
-	  xargs -P $(FORMAL_JOBS) -I {} $(FORMAL_ROOT)/run_task.sh $(FORMAL_ROOT) $(FORMAL_OUT) {}
+	  xargs -P $(FORMAL_JOBS) -n 1 $(FORMAL_ROOT)/run_task.sh $(FORMAL_ROOT) $(FORMAL_OUT)
 	@failed=0; \
 	for entry in $(FORMAL_TASKS); do \
 	  file=$${entry%%:*}; task=$${entry##*:}; job=$$(basename $$file .sby); \
