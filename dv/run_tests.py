@@ -53,6 +53,8 @@ def add_bind_sources(spec):
         spec["sources"] = list(spec["sources"]) + extra
 
 
+# A file named by two lists (a shared primitive in both blocks of a system
+# testbench) is compiled once, at its first place.
 def expand_sources(entries):
     files = []
     for entry in entries:
@@ -64,7 +66,7 @@ def expand_sources(entries):
                     files.append(str((ROOT / line).resolve()))
         else:
             files.append(str(path))
-    return files
+    return list(dict.fromkeys(files))
 
 
 # =============================================================================
