@@ -8,6 +8,7 @@
 lint_off -rule UNUSEDPARAM -file "*fhc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*fhc_txw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*fhc_bfw_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*fhc_ru_pkg.sv"
 
 // The period functions take the whole configuration struct and read only the
 // fields they need.
