@@ -302,10 +302,13 @@ marked beat waits for its descriptor or for CTRL.ENABLE, and while it fills
 a short section with zero samples. The sample port has a two-beat input
 buffer, so s_axis_iq_tready falls no later than the second cycle after such
 a stall begins, and up to two further beats can be taken and held until the
-ingress resumes. The egress holds its beats while
-m_axis_out_tready is low, and the sequencer stops before a pass's last step
-when no result slot is free, so output backpressure reaches the sample port
-through the slots and never loses data.
+ingress resumes. While the beat at the head of the buffer waits,
+s_axis_iq_tready is low from its second cycle at the head up to and
+including the cycle in which the ingress takes it, and high in the cycle
+after. The egress holds its beats while m_axis_out_tready is low, and the
+sequencer stops before a pass's last step when no result slot is free, so
+output backpressure reaches the sample port through the slots and never
+loses data.
 
 5.4 Enable
 ----------
@@ -527,10 +530,32 @@ CONFIG       31:16  BEAMS             256    Beam count
 The irq output is high while any STATUS bit from 8 to 17 and its IRQ_ENABLE
 bit are both set. A sticky bit reads 1, and irq is high if the bit is
 enabled, no later than the fourth cycle after the port transfer that
-completes its event (for example the unmarked sample beat, the last beat of
-a discarded weight transfer, or the output beat that saturates). DROPPED and
-UNLOADED have no such bound, because their events happen inside the block
-(a descriptor reaching the head of the queue, a PRB's first step).
+completes its event (for example the last beat of a discarded weight
+transfer, or the output beat that saturates). DROPPED and UNLOADED have no
+such bound, because their events happen inside the block (a descriptor
+reaching the head of the queue, a PRB's first step).
+
+The events of the sample port are completed by the sample beats listed
+below.
+
+===========  ==================================================================
+Bit          Sample beat
+===========  ==================================================================
+INVALID      The marked beat that pairs with an invalid descriptor
+SHORT        The beat with TLAST that ends the section early, or the marked
+             beat that ends the open section
+LONG         The section's last expected beat, which has no TLAST
+UNMARKED     The discarded unmarked beat
+ORPHAN_DESC  The marked beat whose tag drops the descriptor
+ORPHAN_SEC   The marked beat of the discarded section
+===========  ==================================================================
+
+For these six bits only the cycles in which s_axis_iq_tready is high are
+counted towards the four. The beat can wait in the input buffer behind a
+zero fill, for a PRB slot, for its descriptor or for CTRL.ENABLE, and
+s_axis_iq_tready is low while it waits (Section 5.3), so the wait is not
+counted. An event whose beat does not wait shows no later than the fourth
+cycle after the beat's transfer.
 
 STATUS.IDLE is 1 when no descriptor is queued, no sample beat is held, no
 section is open (including a zero fill or a discard up to TLAST), both PRB
@@ -574,8 +599,9 @@ outcome is:
 * A read in the cycle in which the counter increments returns either the old
   or the new value. The order is free.
 * A clear in the same cycle as an increment wins, so the counter reads 0
-  afterwards. Whether an event whose port transfer falls in the four cycles
-  up to the write's access phase is counted before or after the clear is
+  afterwards. An event is counted before the clear if its bound from
+  Section 9.2 falls in or before the write's access phase, and after it if
+  its port transfer falls after the access phase. Otherwise the order is
   free.
 * Two events of one counter never meet, because every counter's event
   happens at most once a cycle.

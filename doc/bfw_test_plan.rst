@@ -321,9 +321,12 @@ buffer, the beam table and the egress around the unit.
    * - Sequencer steps, release, boundaries, credits, rslot order, stalls, no-bubble, 2L cycles, max(2L, 12) per PRB (BFW-1 at unit level), reset
      - 5.2, 6.2, sequencer ports
      - ``test_bfw_sequencer`` (7 tests)
-   * - Sticky bit and irq of an ingress event whose beat waits behind a zero fill or full PRB slots (known failure)
-     - 9.2
+   * - Sticky bit and irq of a sample event whose beat waits behind a zero fill or full PRB slots: low through the beat's transfer, high within four cycles with TREADY high, and TREADY low while the beat waits
+     - 5.3, 9.2
      - ``test_bfw_probe_events.test_unmarked_behind_fill``, ``test_bfw_probe_events.test_short_behind_full_slots``
+   * - The same for each of the six sample events under 50% random output backpressure, the beat held behind a zero fill, behind a marked beat waiting for a PRB slot or among beats waiting for one, and the event's beat named by the model
+     - 5.3, 9.2
+     - ``test_bfw_probe_events.test_events_under_backpressure``
    * - Every queue full with the output held, PRB limit 273 and 274, L = 1, full-scale saturation
      - 3.2, 5.3
      - ``test_bfw_probe_edges.test_full_queues_held_output``

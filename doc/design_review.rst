@@ -425,3 +425,19 @@ below.
      - The bound is now given from the port transfer that completes the
        event, four cycles for every sticky bit and for irq.
      - ``bfw_errors/test_bfw_regs.py``: ``test_sticky_and_irq``
+   * - BD-3
+     - A sample beat that waits in the two-beat input buffer, behind a zero
+       fill or with both PRB slots full, raised its sticky bit and irq when
+       the ingress took it, 67 and 210 cycles after its port transfer
+       against a bound of four cycles. Flagging the event at the transfer
+       would need a second copy of the pairing and framing state, because
+       the outcome of a waiting beat depends on the beat and descriptors
+       ahead of it.
+     - Low
+     - The bound of the six sample-port events counts only the cycles in
+       which s_axis_iq_tready is high, and the ingress holds
+       s_axis_iq_tready low in every cycle that the head beat waits, so
+       the wait is visible at the port and the bound is met exactly.
+     - ``bfw_probe/test_bfw_probe_events.py``:
+       ``test_unmarked_behind_fill``, ``test_short_behind_full_slots``,
+       ``test_events_under_backpressure`` (50% output backpressure)

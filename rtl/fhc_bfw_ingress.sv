@@ -166,16 +166,32 @@ module fhc_bfw_ingress
   iq_beat_t iq_head;
   logic     iq_valid;
   logic     iq_pop;
+  logic     iq_held_q;
+  logic     skid_valid;
+  logic     skid_ready;
 
-  assign iq_in = '{last: s_axis_iq_tlast, user: s_axis_iq_tuser, data: s_axis_iq_tdata};
+  // TREADY is held low in the cycle after the head beat waits, so every
+  // cycle that delays a sample event shows at the port. The sticky-bit
+  // bound counts only the cycles with TREADY high.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_held_q <= 1'b0;
+    end else begin
+      iq_held_q <= iq_valid & ~iq_pop;
+    end
+  end
+
+  assign s_axis_iq_tready = skid_ready & ~iq_held_q;
+  assign skid_valid       = s_axis_iq_tvalid & ~iq_held_q;
+  assign iq_in            = '{last: s_axis_iq_tlast, user: s_axis_iq_tuser, data: s_axis_iq_tdata};
 
   fhc_skid #(
       .data_t(iq_beat_t)
   ) u_iq_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axis_iq_tvalid),
-      .in_ready (s_axis_iq_tready),
+      .in_valid (skid_valid),
+      .in_ready (skid_ready),
       .in_data  (iq_in),
       .out_valid(iq_valid),
       .out_ready(iq_pop),
@@ -459,6 +475,11 @@ module fhc_bfw_ingress
   a_fill_holds_input :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) write_zero |-> !iq_pop)
   else $error("sample taken during zero fill");
+
+  a_held_beat_shown :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    iq_valid && !iq_pop |=> !s_axis_iq_tready)
+  else $error("sample TREADY high after the head beat waited");
 
   a_pop_needs_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) iq_pop |-> iq_valid)
