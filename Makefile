@@ -49,7 +49,7 @@ all: lint test elab
 # Lint
 # =============================================================================
 
-MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv syn/models/fakeram7_256x256.sv
+MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv syn/models/fakeregfile_128x64.sv syn/models/fakeram7_256x256.sv
 
 # Both shipped builds of every block: behavioural RAMs and RAM macros
 lint: $(addprefix lint-,$(BLOCKS))

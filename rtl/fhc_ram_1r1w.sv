@@ -25,10 +25,15 @@ module fhc_ram_1r1w #(
   // Register-file macros
   // ===========================================================================
 
-  localparam int unsigned MACRO_DEPTH = 64;
+  localparam int unsigned MACRO_DEPTH = DEPTH == 128 ? 128 : 64;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned COLUMNS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PADDED_W    = COLUMNS * MACRO_WIDTH;
+
+  // One of the two column loops below is empty. The 64-word loop keeps its
+  // own scope names, so the 64-word builds elaborate as before.
+  localparam int unsigned COLUMNS_64  = MACRO_DEPTH == 64 ? COLUMNS : 0;
+  localparam int unsigned COLUMNS_128 = MACRO_DEPTH == 128 ? COLUMNS : 0;
 
   // The last column's padding bits are written as zero and never read
   logic [PADDED_W-1:0] wr_padded;
@@ -39,8 +44,22 @@ module fhc_ram_1r1w #(
   assign wr_padded = PADDED_W'(wr_data);
   assign rd_data   = rd_padded[WIDTH-1:0];
 
-  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+  for (genvar column = 0; column < COLUMNS_64; column++) begin : g_column
     fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (rd_en),
+        .raddr_in (rd_addr),
+        .rdata_out(rd_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+        .wclk     (clk),
+        .wen_in   (wr_en),
+        .waddr_in (wr_addr),
+        .wdata_in (wr_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+        .wmask_in ({MACRO_WIDTH{1'b1}})
+    );
+  end
+
+  for (genvar column = 0; column < COLUMNS_128; column++) begin : g_column_128
+    fakeregfile_128x64 u_macro (
         .rclk     (clk),
         .ren_in   (rd_en),
         .raddr_in (rd_addr),
@@ -103,8 +122,8 @@ module fhc_ram_1r1w #(
 
 `ifdef FHC_RAM_MACROS
   initial begin
-    assert (DEPTH == MACRO_DEPTH)
-    else $fatal(1, "register-file macros hold exactly 64 words");
+    assert (DEPTH == 64 || DEPTH == 128)
+    else $fatal(1, "register-file macros hold 64 or 128 words");
   end
 `endif
 
