@@ -40,7 +40,8 @@ include formal/formal.mk
 
 export SIM_COCOTB_HOOK SIM_NETLIST_HOOK
 
-.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw pnr-bfw coverage mutants formal \
+.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw pnr-bfw pnr-top coverage \
+        mutants formal \
         versions clean
 
 all: lint test elab
@@ -135,6 +136,12 @@ pnr-txw:
 pnr-bfw:
 	$(MAKE) --no-print-directory pnr TOP=fhc_bfw_small PNR_UNITS=fhc_bfw_small \
 	  PNR_DIR=build/pnr_bfw
+
+# The engine is also laid out whole, so that the paths between its units and
+# its reset tree are timed after routing
+pnr-top:
+	$(MAKE) --no-print-directory pnr TOP=fhc_top PNR_UNITS=fhc_top \
+	  PNR_DIR=build/pnr_top
 
 versions:
 	$(TOOL_VERSIONS)

@@ -6,15 +6,17 @@
 # out as its own top with the constraints of the full engine. The scheduler
 # is laid out whole (PNR_UNIT=fhc_txw_top) with its own file list and
 # constraints, and so is the applicator at eight antennas through its wrapper
-# top (PNR_UNIT=fhc_bfw_small). The layout script passes the file list,
-# constraints and netlist the same way.
+# top (PNR_UNIT=fhc_bfw_small). The engine can also be laid out whole
+# (PNR_UNIT=fhc_top), so that the paths between its units and its reset tree
+# are timed after routing, and so is the RU block (PNR_UNIT=fhc_ru_top). The
+# layout script passes the file list, constraints and netlist the same way.
 
 PNR_UNIT ?= fhc_mulaw_enc
 FHC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 FHC_UNITS := fhc_ingress fhc_prb_exponent fhc_bfp_bank fhc_mulaw_enc \
              fhc_modcomp fhc_inline_check fhc_select_pack fhc_regs fhc_txw_top \
-             fhc_bfw_small
+             fhc_bfw_small fhc_top fhc_ru_top
 
 ifeq ($(filter $(PNR_UNIT),$(FHC_UNITS)),)
   $(error PNR_UNIT must be one of: $(FHC_UNITS))
@@ -53,10 +55,10 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Register-file macros
 # =============================================================================
 
-# The egress FIFO of the select and pack unit and the scheduler's class
-# queues are built from 64x64 register files. The platform has no layout of
-# them, so their GDS cells stay empty.
-ifneq ($(filter $(PNR_UNIT),fhc_select_pack fhc_txw_top),)
+# The egress FIFO of the select and pack unit, and so of the whole engine,
+# and the scheduler's class queues are built from 64x64 register files. The
+# platform has no layout of them, so their GDS cells stay empty.
+ifneq ($(filter $(PNR_UNIT),fhc_select_pack fhc_top fhc_txw_top),)
   export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
   export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
   export MACRO_PLACE_HALO  = 2 2
@@ -71,6 +73,17 @@ ifeq ($(PNR_UNIT),fhc_bfw_small)
   export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
   export MACRO_PLACE_HALO  = 2 2
+  export GDS_ALLOW_EMPTY   = fake.*
+endif
+
+# Each of the RU block's four source FIFOs is four columns of 128x64
+# register files, 16 macros in all. Every macro has its 212 pins on one long
+# edge. With a 2 um halo the placer set pin edges face to face less than 5 um
+# apart and the router left 583 spacing faults there, so the halo is wider.
+ifeq ($(PNR_UNIT),fhc_ru_top)
+  export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  export MACRO_PLACE_HALO  = 8 8
   export GDS_ALLOW_EMPTY   = fake.*
 endif
 
