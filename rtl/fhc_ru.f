@@ -2,6 +2,7 @@ rtl/fhc_ru_pkg.sv
 rtl/fhc_skid.sv
 rtl/fhc_fifo.sv
 rtl/fhc_ram_1r1w.sv
+rtl/fhc_ru_unpack_window.sv
 rtl/fhc_ru_unpack.sv
 rtl/fhc_ru_expand.sv
 rtl/fhc_ru_dl_out.sv
