@@ -3,7 +3,7 @@
 # draw.sh : draw the RTL lines and faults of the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [--block engine|txw|bfw] [--add N | --list] [TABLE]
+# Usage: dv/mutants/draw.sh [--block engine|txw|bfw|ru] [--add N | --list] [TABLE]
 #
 # Without --add the table is written afresh with 30 rows. With --add N the
 # draw continues down the same shuffled list and appends N rows, because rows
@@ -96,7 +96,17 @@ bfw_units = {
     "bfw_regs":       ["fhc_bfw_regs.sv"],
 }
 
-units = {"engine": engine_units, "txw": txw_units, "bfw": bfw_units}[block]
+ru_units = {
+    "ru_unpack":   ["fhc_ru_unpack.sv", "fhc_ru_unpack_window.sv"],
+    "ru_expand":   ["fhc_ru_expand.sv"],
+    "ru_dl_out":   ["fhc_ru_dl_out.sv"],
+    "ru_ul_port":  ["fhc_ru_ul_port.sv"],
+    "ru_ul_align": ["fhc_ru_ul_align.sv"],
+    "ru_ul_sum":   ["fhc_ru_ul_sum.sv"],
+    "ru_regs":     ["fhc_ru_regs.sv"],
+}
+
+units = {"engine": engine_units, "txw": txw_units, "bfw": bfw_units, "ru": ru_units}[block]
 
 declaration = re.compile(
     r"^(logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|input|output|inout|"
@@ -235,6 +245,13 @@ unit_suite = {
     "bfw_mac":        "bfw_unit/lane",
     "bfw_egress":     "bfw_top",
     "bfw_regs":       "bfw_top",
+    "ru_unpack":      "ru_unit/unpack",
+    "ru_expand":      "ru_dl",
+    "ru_dl_out":      "ru_dl",
+    "ru_ul_port":     "ru_unit/align",
+    "ru_ul_align":    "ru_unit/align",
+    "ru_ul_sum":      "ru_ul",
+    "ru_regs":        "ru_regs",
 }
 # Top-level suites hold several modules, and the random one reaches the
 # intake and every applicator unit without a suite of its own
@@ -245,6 +262,10 @@ unit_module = {
     "bfw_beam_table": "test_bfw_random",
     "bfw_egress":     "test_bfw_random",
     "bfw_regs":       "test_bfw_random",
+    "ru_expand":      "test_ru_dl_methods",
+    "ru_dl_out":      "test_ru_dl_random",
+    "ru_ul_sum":      "test_ru_ul_random",
+    "ru_regs":        "test_ru_regs",
 }
 # The lane suite compiles the lane alone, so lines of the array around it go
 # to the random top-level test
