@@ -4,13 +4,15 @@
 
 # Each block has its own top, file list and constraints. Targets that take
 # one block use TOP (make synth TOP=fhc_txw_top); lint and elab take all.
-BLOCKS               := fhc_top fhc_txw_top fhc_bfw_top
+BLOCKS               := fhc_top fhc_txw_top fhc_bfw_top fhc_ru_top
 RTL_LIST_fhc_top     := rtl/fhc.f
 RTL_LIST_fhc_txw_top := rtl/fhc_txw.f
 RTL_LIST_fhc_bfw_top := rtl/fhc_bfw.f
+RTL_LIST_fhc_ru_top  := rtl/fhc_ru.f
 SDC_fhc_top          := syn/fhc_top.sdc
 SDC_fhc_txw_top      := syn/fhc_txw_top.sdc
 SDC_fhc_bfw_top      := syn/fhc_bfw_top.sdc
+SDC_fhc_ru_top       := syn/fhc_ru_top.sdc
 
 # The applicator's layout top: the reduced size in a wrapper of the same ports
 RTL_LIST_fhc_bfw_small := syn/fhc_bfw_small.f
@@ -40,7 +42,7 @@ include formal/formal.mk
 
 export SIM_COCOTB_HOOK SIM_NETLIST_HOOK
 
-.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw pnr-bfw pnr-top coverage \
+.PHONY: all lint test test-model test-sim elab elab-one synth gls pnr pnr-txw pnr-bfw pnr-top pnr-ru coverage \
         mutants formal \
         versions clean
 
@@ -103,6 +105,7 @@ synth:
 GLS_SUITE_fhc_top       := gls
 GLS_SUITE_fhc_txw_top   := txw_gls
 GLS_SUITE_fhc_bfw_small := bfw_gls
+GLS_SUITE_fhc_ru_top    := ru_gls
 
 GLS_SUITE       ?= $(GLS_SUITE_$(TOP))
 GLS_OUT         ?= build/tests
@@ -142,6 +145,11 @@ pnr-bfw:
 pnr-top:
 	$(MAKE) --no-print-directory pnr TOP=fhc_top PNR_UNITS=fhc_top \
 	  PNR_DIR=build/pnr_top
+
+# The RU block is laid out whole at full size
+pnr-ru:
+	$(MAKE) --no-print-directory pnr TOP=fhc_ru_top PNR_UNITS=fhc_ru_top \
+	  PNR_DIR=build/pnr_ru
 
 versions:
 	$(TOOL_VERSIONS)
