@@ -215,8 +215,8 @@ apb_pready       out    1      Access complete
 apb_pslverr      out    1      Error on unmapped addresses
 ===============  =====  =====  =============================================
 
-Writes and reads below 0x100 complete with zero wait states. Reads of the
-counters (0x100 and above) complete with one. A master must wait for
+Writes, and reads below 0x100, complete with zero wait states. Reads at
+0x100 and above complete with one, whether the address is mapped or not. A master must wait for
 PREADY in every case. A write updates only the bytes whose PSTRB bit is
 set. An access to an unmapped address completes with PSLVERR set, returns
 zero on a read and changes nothing. A write to a read-only register is
@@ -309,7 +309,9 @@ together, up to eight in one beat, therefore leave one every two cycles.
 -----------------
 
 The packet errors and their outcomes are listed below. At most one of them
-is counted for a packet, the first in byte order. Discarded bytes are never
+is counted for a packet, the first in byte order. A sequence gap (Section
+3.3) is counted apart from them, so a packet can count a gap and one
+packet error. Discarded bytes are never
 expanded.
 
 ======================  =====================================================
@@ -318,7 +320,8 @@ Case                    Outcome
 Header not valid        prb_count is 0, or start_prb + prb_count is over
                         273. The packet is discarded through TLAST. Counted
                         in DL_BAD_HEADER. A packet that ends before its six
-                        header bytes are complete is counted the same way
+                        header bytes are complete, including a packet of no
+                        bytes, is counted the same way
 Record not defined      The record's header byte is not valid (Section
                         3.1). That PRB and every later PRB of the section
                         are zero filled, and the packet's remaining bytes
@@ -339,6 +342,11 @@ TKEEP not contiguous    The beat's bytes are not taken, and the packet ends
                         DL_TKEEP only
 ======================  =====================================================
 
+A record whose header byte is the last byte of the packet and is not
+defined counts as an undefined record. A beat with TKEEP not contiguous
+that follows a complete section counts in DL_TKEEP, and one that follows
+bytes after the last record counts only as a long packet.
+
 A zero-filled PRB carries the fill flag on both beats, takes its two output
 cycles, and is counted in DL_FILL rather than in a method counter. While
 the section is filled, the byte window goes on taking the beats of the next
@@ -350,7 +358,10 @@ packet up to its capacity.
 CTRL.DL_ENABLE stops the packet port at a packet boundary. When it is
 cleared, a packet in progress completes, including its discard up to
 TLAST, and s_axis_pkt_tready is then low before the first beat of the next
-packet until the bit is set again. Output PRBs already cut are sent.
+packet until the bit is set again. Output PRBs already cut are sent. A
+write applies to every packet boundary from the second cycle after its
+access phase. At a boundary in the cycle right after the access phase the
+old or the new value applies, the order is free.
 
 4 Uplink
 ========
@@ -358,8 +369,9 @@ packet until the bit is set again. Output PRBs already cut are sent.
 4.1 Descriptors
 ---------------
 
-Descriptors wait in a queue of 8. The descriptor at the head of the queue
-is the active section. A descriptor is not valid when any of the cases
+Descriptors wait in a queue of 8, which includes the active one. The
+descriptor at the head of the queue is the active section, and becomes
+active in the cycle after the previous section's last beat is issued. A descriptor is not valid when any of the cases
 below holds:
 
 * mask is 0, or has a bit set at or above the configured source count;
@@ -387,9 +399,11 @@ FIFO head, where the combiner can act on it, no later than the fourth cycle
 after its acceptance.
 
 Each source is handled at its FIFO head by the rules below, which apply to
-the active section and the sources of its mask. A source outside the mask
-keeps its beats at its head untouched, except for a discard that is
-already under way.
+the active section and the sources of its mask. A source outside the mask,
+and every source while no section is active, keeps its beats at its head
+untouched, except for a stale or long discard that is already under way.
+Such a discard goes on whatever the mask, and ends after the discarded
+beat with TLAST or at a marked beat, which stays at the head.
 
 4.3 Pairing
 -----------
@@ -419,7 +433,8 @@ A paired source gives the section's beats in order, one for each output
 beat. Its section can end early or run long:
 
 * Short: the source's beat with TLAST comes before the section's last beat,
-  or a marked beat reaches its head in the middle of the section. The
+  or a marked beat reaches its head at any later position of the section,
+  the last included. The
   source adds zeros for the rest of the section, and the case is counted
   once in UL_SHORT of the source. A marked beat that ends the section stays
   at the head for a later section.
@@ -445,22 +460,28 @@ masked sources are all silent times out once the traffic of any source
 waits behind it. The count clears when an output beat is issued and when a
 section becomes active. In the cycle in which the count reaches
 CTRL.WINDOW (a value of 0 acts as 1), every source that blocks the section
-in that cycle becomes absent for the rest of the section and is counted
-in UL_LATE of the source. A source that has a beat at its head in that
-cycle is not made absent.
+and has no beat at all at its head in that cycle becomes absent for the
+rest of the section and is counted in UL_LATE of the source. A source
+that has a beat at its head in that cycle, even one that is being
+discarded, is not made absent then. Expiry is decided again at every
+later counting cycle while the count is at or above CTRL.WINDOW, and the
+count stops at 65535.
 
-An absent source adds zeros. At its head it discards the rest of the
-active section (unmarked beats, and a marked beat with the section's ID
-through TLAST) and stops at any other marked beat, which waits for a later
-descriptor. Once the section is complete, any part of the late section
+An absent source adds zeros. While the section is active it discards at
+its head every unmarked beat, and a marked beat with the section's ID
+through TLAST, without a count, and stops at any other marked beat, which
+waits for a later descriptor. This discard ends when the section is
+complete. Once the section is complete, any part of the late section
 that arrives later meets the pairing rules of the next section as usual:
 a marked beat is stale, and an unmarked beat is counted as unmarked.
 
 A source made absent by the window stays absent, without a wait, for every
 later section in whose mask it is and that becomes active while the
-source has no beat at its head. Such a section counts the source in
-UL_LATE again. The persistence ends when a beat reaches the source's
-head, after which the pairing rules apply as usual. A source that is dead
+source has no beat at its head, whether or not a discard is under way.
+Such a section counts the source in UL_LATE again. The persistence ends
+in any cycle in which a beat is at the source's head, masked or not and
+even if it is then discarded, after which the pairing rules apply as
+usual. A source that is dead
 for many sections therefore costs one window, not one window a section.
 
 A beat is issued in a cycle when the section is active, the output has
@@ -492,7 +513,9 @@ every cycle, the combiner sends one beat every cycle, across section
 boundaries and for sections of any length from 1 to 273 PRBs. The output
 beat that contains the last contributing beat is on the output, TVALID
 high, no later than 16 cycles after the cycle in which that source beat
-was accepted, with m_axis_ul_tready high.
+was accepted, with m_axis_ul_tready high. The bound applies to beats whose
+issue does not wait for the window, that is while every masked source is
+paired or absent.
 
 Sources skewed by less than the FIFO depth cause no backpressure and no
 absence. A larger skew holds back the leading source by TREADY. A source
@@ -524,8 +547,9 @@ beat reaches the source's head          it is not made absent. In terms of
                                         a beat accepted in the 3 cycles
                                         before it is free
 Window expiry while a stale section     The stale discard goes on. The
-is discarded at a masked source         source blocks the section, so it is
-                                        made absent and counted late
+is discarded at a masked source         source is made absent and counted
+                                        late only if its head is empty in
+                                        the expiry cycle
 A late section that arrives after its   Its marked beat is stale for the
 section is complete                     next section (Section 4.4)
 Lost source section                     The next section's marked beat gives
@@ -647,22 +671,28 @@ STATUS       21     UL_SHORT          0      Sticky, any source
 STATUS       22     UL_LONG           0      Sticky, any source
 STATUS       23     ZERO_SECTION      0      Sticky, write 1 to clear
 STATUS       24     UL_SATURATED      0      Sticky, write 1 to clear
-IRQ_ENABLE   24:8   ENABLE            0      Enables of STATUS bits 24:8
+IRQ_ENABLE   24:8   ENABLE            0      Enables of STATUS bits 24:8.
+                                             Bit 15 is stored and has no
+                                             effect
 CONFIG       3:0    SOURCES           N      Configured source count
 CONFIG       15:4   FIFO_DEPTH        128    Source FIFO depth in beats
 CONFIG       23:16  DESC_DEPTH        8      Descriptor queue depth
 ===========  =====  ================  =====  ==================================
 
 The irq output is high while any STATUS bit from 8 to 24 and its
-IRQ_ENABLE bit are both set. Every sticky bit is set in the cycle in which
-its counter increments (any source for the per-source bits), and irq
-follows in the next cycle.
+IRQ_ENABLE bit are both set, one cycle behind them, so it also falls one
+cycle after a clear or an enable write. Every sticky bit is set in the
+cycle in which its counter increments (any source for the per-source
+bits). The idle bits follow the paths one cycle late, so that a read that
+shows a path idle also shows the sticky bits of its last events.
 
 DL_IDLE is 1 when no packet is open (a packet whose TLAST has not been
 taken, including a discard), the byte window is empty, and no cut record,
 expanded PRB or output beat is in flight. UL_IDLE is 1 when no descriptor
 is queued, every source skid buffer and FIFO is empty, no discard is under
-way, and no issued or output beat is in flight. The wait for a first
+way, and no issued or output beat is in flight. DL_IDLE reads 0 from no
+later than the third cycle after the first beat of a packet is accepted.
+The wait for a first
 packet or a first mark after a reset does not count as busy. Software can
 clear both enables, wait for both idle bits and then reset the block
 without losing an accepted section.
