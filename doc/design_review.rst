@@ -441,3 +441,89 @@ below.
      - ``bfw_probe/test_bfw_probe_events.py``:
        ``test_unmarked_behind_fill``, ``test_short_behind_full_slots``,
        ``test_events_under_backpressure`` (50% output backpressure)
+
+7 RU decompressor and uplink combiner
+=====================================
+
+7.1 Plan review
+---------------
+
+The RU plan was reviewed before design work by a reviewer who had the
+requirements, the plan and the engine specification's encoding, wire
+format, flush and tag sections. The downlink's record lengths, field order,
+validity rules and expansions matched the engine's. The faults found, and
+the fixes now in the RU specification, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RU-1
+     - A section whose masked sources are all silent is never retired.
+       Descriptor N masks source 3 only, N + 1 masks sources 0 and 1, and
+       source 3's link is down. The window counted only while one masked
+       source had a beat and another had not, so it never started, and
+       sources 0 and 1 filled their FIFOs until source 3 returned. A mask
+       bit above the source count blocked until reset.
+     - High
+     - The window also runs while some masked source blocks and any
+       source, masked or not, has a beat waiting. Mask bits at or above
+       the source count make the descriptor invalid.
+     - ``ru_ul/test_ru_ul_review.py``: ``test_ru1_link_down``,
+       ``test_ru1_sources_stop_mid_section``;
+       ``ru_small/test_ru_small.py``: ``test_small_uplink_counter_wrap``
+       (mask bits above the source count, invalid)
+   * - RU-2
+     - A late source was absent for one section only, so a dead source
+       cost a window on every section. With four sources masked, source 2
+       down, 273-PRB sections and WINDOW 512, each section took 1,058
+       cycles for 546 beats, 52% of the rate.
+     - High
+     - A source made absent by the window stays absent, without a wait,
+       for every later section that becomes active while its FIFO head is
+       empty, until a beat reaches its head. Then the ID rule pairs it.
+     - ``ru_ul/test_ru_ul_review.py``: ``test_ru2_dead_source`` (one
+       output beat a cycle after the first window, then the source returns)
+   * - RU-3
+     - Dropped sections break the tag pairing of an engine downstream.
+       Sections N to N + 15 mask only source 3, whose link loses the
+       symbol. All 16 were dropped, so the next section carried the tag of
+       N and an engine fed by the uplink output mispaired every later
+       section.
+     - High
+     - Every valid descriptor produces its section at its PRB count, as
+       zeros with a TUSER fill flag when every masked source is absent,
+       and counted. rst_n is the ARESETn of the outputs, so their slaves
+       are reset with the block.
+     - ``ru_ul/test_ru_ul_review.py``: ``test_ru3_sixteen_lost_sections``,
+       ``test_ru3_sixteen_absent_by_window``;
+       ``ru_sys_ul/test_ru_sys_ul.py``: ``test_sys_sixteen_zero_sections``
+   * - RU-4
+     - Records queued in the byte window broke the 24-cycle downlink
+       latency. In a long section of 4-byte modulation records the window
+       stays full and takes a beat when 16 records are left, so that
+       beat's eighth record was cut 46 cycles after the beat.
+     - Medium
+     - The bound runs from the later of the completing beat's acceptance
+       and the previous record's last output beat, so records that arrive
+       together leave one every two cycles and any further wait is not
+       allowed.
+     - ``ru_dl/test_ru_dl_rate.py``: ``test_ru4_latency_every_record``
+       (every record of every size at full load)
+   * - RU-5
+     - Skew beyond WINDOW loses the late source, against a target of no
+       loss. Source 1 arrives 600 cycles after source 0 with WINDOW 512,
+       is made absent at 512, and its section is discarded when it
+       arrives.
+     - Medium
+     - The specification states that a source later than WINDOW is absent
+       for that section and counted late, and that WINDOW must exceed the
+       largest skew the integration accepts. Skew beyond the FIFO depth
+       but within WINDOW gives backpressure only.
+     - ``ru_ul/test_ru_ul_review.py``: ``test_ru5_skew_200``,
+       ``test_ru5_skew_600``
