@@ -106,6 +106,7 @@ libraries=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/fakeregfile_64x64.lib"
+  "$lib_dir/fakeregfile_128x64.lib"
   "$lib_dir/fakeram7_256x256.lib"
 )
 lib_options=()
