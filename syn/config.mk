@@ -77,9 +77,9 @@ ifeq ($(PNR_UNIT),fhc_bfw_small)
 endif
 
 # Each of the RU block's four source FIFOs is four columns of 128x64
-# register files, 16 macros in all. Every macro has its 212 pins on one long
-# edge. With a 2 um halo the placer set pin edges face to face less than 5 um
-# apart and the router left 583 spacing faults there, so the halo is wider.
+# register files, 16 macros in all. Each macro has its 212 pins on one long
+# edge. A 2 um halo let the placer set a pin edge within 3 um of the next
+# macro, where the router cannot reach the pins, so the halo is 8 um.
 ifeq ($(PNR_UNIT),fhc_ru_top)
   export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
   export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
