@@ -41,6 +41,13 @@ BLOCKS = {
         "bind":       "dv/cover/fhc_bfw_cover.sv",
         "exclusions": "dv/cover/bfw_exclusions.txt",
     },
+    "ru": {
+        "top":        "fhc_ru_top",
+        "rtl_list":   "rtl/fhc_ru.f",
+        "package":    "rtl/fhc_ru_pkg.sv",
+        "bind":       "dv/cover/fhc_ru_cover.sv",
+        "exclusions": "dv/cover/ru_exclusions.txt",
+    },
 }
 
 RTL_LIST = PACKAGE = BIND_SOURCE = EXCLUSIONS = TOP = None

@@ -3,7 +3,7 @@
 # =============================================================================
 
 COVERAGE_DIR    ?= build/coverage
-COVERAGE_BLOCKS ?= engine txw bfw
+COVERAGE_BLOCKS ?= engine txw bfw ru
 
 .PHONY: coverage
 
