@@ -503,7 +503,8 @@ contributing source s and 0 for every other source:
 
 where S is the descriptor's shift and RNE rounds to the nearest integer
 with ties to even. A beat in which any component saturates is counted in
-UL_SATURATED.
+UL_SATURATED. Saturation can occur only at S = 0 and S = 1, because the
+largest sums at S = 2 round to -32768 and 32767.
 
 4.6 Throughput, latency and skew
 --------------------------------
