@@ -77,14 +77,18 @@ ifeq ($(PNR_UNIT),fhc_bfw_small)
 endif
 
 # Each of the RU block's four source FIFOs is four columns of 128x64
-# register files, 16 macros in all. Each macro has its 212 pins on one long
-# edge. A 2 um halo let the placer set a pin edge within 3 um of the next
-# macro, where the router cannot reach the pins, so the halo is 8 um.
+# register files, 16 macros in all, with every pin on one long edge. The
+# macros are placed by script in two columns along the die sides, backs to
+# the edge, so no pin edge faces another macro. The die sides are then
+# closed to ports. The placement script keeps cells 8 um back from each pin
+# edge.
 ifeq ($(PNR_UNIT),fhc_ru_top)
-  export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-  export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-  export MACRO_PLACE_HALO  = 8 8
-  export GDS_ALLOW_EMPTY   = fake.*
+  export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  export MACRO_PLACEMENT_TCL = $(FHC_ROOT)/syn/fhc_ru_macros.tcl
+  export MACRO_PLACE_HALO    = 8 8
+  export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+  export GDS_ALLOW_EMPTY     = fake.*
 endif
 
 # =============================================================================
@@ -95,6 +99,11 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# The RU block's two columns of eight macros need a core about 280 um tall
+ifeq ($(PNR_UNIT),fhc_ru_top)
+  export CORE_ASPECT_RATIO = 2.3
+endif
 
 # =============================================================================
 # Clock tree
