@@ -27,7 +27,16 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 bfw/bfw.sby:result \
                 bfw/bfw.sby:result_cover \
                 bfw/bfw.sby:table \
-                bfw/bfw.sby:table_cover
+                bfw/bfw.sby:table_cover \
+                ru/ru.sby:unpack_bytes \
+                ru/ru.sby:unpack_credits \
+                ru/ru.sby:unpack_cover \
+                ru/ru.sby:align_pops \
+                ru/ru.sby:align_order \
+                ru/ru.sby:align_progress \
+                ru/ru.sby:align_cover \
+                ru/ru.sby:port_fifo \
+                ru/ru.sby:port_cover
 
 FORMAL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUT   := $(abspath $(FORMAL_DIR))

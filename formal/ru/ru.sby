@@ -1,0 +1,77 @@
+# =============================================================================
+# ru.sby : RU unpack and aligner proofs at small sizes
+# =============================================================================
+
+# The aligner tasks run two sources with 8-beat FIFOs, a descriptor queue of
+# 2, a PRB limit of 2 and a window of 4 cycles. The unpack tasks run the
+# shipped byte window with sections of at most 3 PRBs. The byte task is a
+# bounded check of 12 cycles from reset on packets whose beats are full up
+# to their last.
+[tasks]
+unpack_bytes unpack
+unpack_credits unpack
+unpack_cover unpack
+align_pops align
+align_order align
+align_progress align
+align_cover align
+port_fifo port
+port_cover port
+
+[options]
+unpack_bytes: mode bmc
+unpack_bytes: depth 12
+unpack_credits: mode prove
+unpack_cover: mode cover
+unpack_cover: depth 24
+align_pops: mode prove
+align_order: mode prove
+align_progress: mode prove
+align_cover: mode cover
+align_cover: depth 24
+port_fifo: mode prove
+port_cover: mode cover
+port_cover: depth 24
+
+[engines]
+unpack_bytes: smtbmc bitwuzla
+unpack_credits: abc pdr
+unpack_cover: smtbmc yices
+align_pops: abc pdr
+align_order: abc pdr
+align_progress: abc pdr
+align_cover: smtbmc yices
+port_fifo: abc pdr
+port_cover: smtbmc yices
+
+[script]
+unpack_bytes: read_slang -G FULL_BEATS=1 fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ru_unpack_window.sv fhc_ru_unpack.sv fhc_ru_unpack_props.sv --top fhc_ru_unpack_props
+unpack_credits: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ru_unpack_window.sv fhc_ru_unpack.sv fhc_ru_unpack_props.sv --top fhc_ru_unpack_props
+unpack_cover: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ru_unpack_window.sv fhc_ru_unpack.sv fhc_ru_unpack_props.sv --top fhc_ru_unpack_props
+align: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc_ru_ul_align.sv fhc_ru_align_props.sv --top fhc_ru_align_props
+port: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc_ru_port_props.sv --top fhc_ru_port_props
+unpack: prep -top fhc_ru_unpack_props
+align: prep -top fhc_ru_align_props
+port: prep -top fhc_ru_port_props
+unpack_bytes: chformal -assert -remove fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range fhc_ru_unpack_props/a_items_owed fhc_ru_unpack_props/a_credit_count
+unpack_credits: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range %u fhc_ru_unpack_props/a_items_owed %u fhc_ru_unpack_props/a_credit_count %u %d
+align_pops: chformal -assert -remove fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens fhc_ru_align_props/a_end_pending fhc_ru_align_props/a_pending_range fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry
+align_order: chformal -assert -remove fhc_ru_align_props/* fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens %u fhc_ru_align_props/a_end_pending %u fhc_ru_align_props/a_pending_range %u %d
+align_progress: chformal -assert -remove fhc_ru_align_props/* fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry %u %d
+memory_map
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/fhc_ru_pkg.sv
+../../rtl/fhc_skid.sv
+../../rtl/fhc_fifo.sv
+../../rtl/fhc_ram_1r1w.sv
+../../rtl/fhc_ru_unpack_window.sv
+../../rtl/fhc_ru_unpack.sv
+../../rtl/fhc_ru_ul_port.sv
+../../rtl/fhc_ru_ul_align.sv
+fhc_ru_unpack_props.sv
+fhc_ru_align_props.sv
+fhc_ru_port_props.sv
