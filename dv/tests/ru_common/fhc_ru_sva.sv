@@ -1,0 +1,697 @@
+// =============================================================================
+// fhc_ru_sva.sv : unpack cut and aligner pop checker
+// =============================================================================
+
+module fhc_ru_sva
+  import fhc_ru_pkg::*;
+#(
+    parameter fhc_ru_cfg_t CFG         = FHC_RU_CFG_DEFAULT,
+    parameter int unsigned SOURCES     = CFG.sources,
+    parameter int unsigned DL_CREDIT_W = $clog2(DL_PRB_SLOTS + 1),
+    parameter int unsigned UL_CREDIT_W = $clog2(UL_OUT_SLOTS + 1),
+    parameter int unsigned BOUND       = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Packets
+    input logic                  s_axis_pkt_tvalid,
+    input logic                  s_axis_pkt_tready,
+    input logic [PKT_DATA_W-1:0] s_axis_pkt_tdata,
+    input logic [ PKT_BYTES-1:0] s_axis_pkt_tkeep,
+    input logic                  s_axis_pkt_tlast,
+
+    // Cuts and downlink credits
+    input logic                         item_valid,
+    input ru_dl_item_t                  item,
+    input logic                         dl_credit,
+    input logic                         dl_emit,
+    input logic        [DL_CREDIT_W-1:0] dl_credits,
+    input logic                         dl_cut_valid,
+
+    // Descriptors and window
+    input logic                 s_axis_uldesc_tvalid,
+    input logic                 s_axis_uldesc_tready,
+    input logic [UL_DESC_W-1:0] s_axis_uldesc_tdata,
+    input logic [ WINDOW_W-1:0] window,
+
+    // Source ports and heads
+    input logic [SOURCES-1:0]                   s_axis_src_tvalid,
+    input logic [SOURCES-1:0]                   s_axis_src_tready,
+    input logic [SOURCES-1:0]                   head_valid,
+    input logic [SOURCES-1:0]                   head_mark,
+    input logic [SOURCES-1:0][SECTION_ID_W-1:0] head_id,
+    input logic [SOURCES-1:0]                   head_last,
+    input logic [SOURCES-1:0]                   pop,
+
+    // Aligner
+    input logic                                  issue_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input ru_ul_issue_t                          issue,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                  ul_credit,
+    input logic        [         UL_CREDIT_W-1:0] ul_credits,
+    input logic                                  section_on,
+    input logic        [         MAX_SOURCES-1:0] section_mask,
+    input logic        [SOURCES-1:0][        2:0] state,
+    input logic        [             SOURCES-1:0] persist,
+    input logic        [             SOURCES-1:0] discarding,
+
+    // Uplink samples
+    input logic                 m_axis_ul_tvalid,
+    input logic                 m_axis_ul_tready,
+    input logic [UL_USER_W-1:0] m_axis_ul_tuser,
+    input logic                 m_axis_ul_tlast
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned FIFO_DEPTH = CFG.src_fifo_depth;
+  localparam int unsigned PORT_HOLD  = FIFO_DEPTH + 4;
+  localparam int unsigned ADDR_W     = $clog2(FIFO_DEPTH);
+
+  localparam logic [MAX_SOURCES-1:0] SOURCE_MASK = MAX_SOURCES'((1 << SOURCES) - 1);
+
+  // Source standing as the aligner encodes it
+  localparam logic [2:0] ST_WAIT   = 3'd1;
+  localparam logic [2:0] ST_IN     = 3'd2;
+  localparam logic [2:0] ST_ABSENT = 3'd3;
+  localparam logic [2:0] ST_ENDED  = 3'd4;
+
+  localparam int unsigned PARSE_HEADER  = 0;
+  localparam int unsigned PARSE_RECORDS = 1;
+  localparam int unsigned PARSE_SKIP    = 2;
+  // verilog_format: on
+
+  // Checks start at the first reset, because a simulator may clock the
+  // random start state before it.
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Record header byte
+  // ===========================================================================
+
+  function automatic int unsigned record_size(input logic [7:0] code);
+    case (code[7:4])
+      4'd0:    return 49;
+      4'd1:    return 25;
+      4'd2:    return 28;
+      4'd3:    return 37;
+      4'd4:    return 43;
+      4'd5:    return 25;
+      4'd6:    return 31;
+      4'd7:    return 1 + 3 * int'(code[3:0]);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic record_valid(input logic [7:0] code, input logic step_zero);
+    case (code[7:4])
+      4'd0:                   return code[3:0] == 4'd0;
+      4'd1, 4'd2, 4'd3, 4'd4: return code[3:0] <= 4'd9;
+      4'd5, 4'd6:             return 1'b1;
+      4'd7:                   return code[3:0] >= 4'd1 && code[3:0] <= 4'd5 && !step_zero;
+      default:                return 1'b0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Expected cuts
+  // ===========================================================================
+
+  // Every packet is walked byte by byte as it is accepted. A valid record
+  // adds its cut, and a section that breaks adds its zero-filled PRBs, so
+  // the queue holds the cuts in the order that they must leave.
+  typedef struct packed {
+    ru_dl_item_t item;
+    logic [5:0]  size;
+  } cut_t;
+
+  cut_t                    expect_q           [$];
+  logic                    open_q;
+  int unsigned             parse_q;
+  logic        [      7:0] hdr_q              [SECTION_HDR_BYTES];
+  int unsigned             hdr_count_q;
+  logic        [      7:0] record_q           [MAX_RECORD_BYTES];
+  int unsigned             record_count_q;
+  int unsigned             record_size_q;
+  int unsigned             index_q;
+  logic        [STREAM_W-1:0] sec_stream_q;
+  logic        [   PRB_W-1:0] sec_start_q;
+  logic        [   PRB_W-1:0] sec_count_q;
+  logic        [   SEQ_W-1:0] sec_seq_q;
+  logic        [  STEP_W-1:0] sec_step_q;
+
+  function automatic cut_t section_cut(input logic fill);
+    cut_t cut;
+    cut             = '0;
+    cut.item.fill   = fill;
+    cut.item.stream = sec_stream_q;
+    cut.item.prb    = sec_start_q + PRB_W'(index_q);
+    cut.item.seq    = sec_seq_q;
+    cut.item.step   = sec_step_q;
+    cut.item.first  = index_q == 0;
+    cut.item.last   = index_q + 1 == int'(sec_count_q);
+    return cut;
+  endfunction
+
+  // The rest of a section that breaks is zero filled
+  task automatic fill_rest();
+    while (index_q < int'(sec_count_q)) begin
+      expect_q.push_back(section_cut(1'b1));
+      index_q++;
+    end
+    parse_q = PARSE_SKIP;
+  endtask
+
+  task automatic take_byte(input logic [7:0] value);
+    logic [47:0] bits;
+    cut_t        cut;
+    case (parse_q)
+      PARSE_HEADER: begin
+        hdr_q[hdr_count_q] = value;
+        hdr_count_q++;
+        if (hdr_count_q == SECTION_HDR_BYTES) begin
+          bits = {hdr_q[0], hdr_q[1], hdr_q[2], hdr_q[3], hdr_q[4], hdr_q[5]};
+          sec_stream_q = bits[47:44];
+          sec_start_q  = bits[43:35];
+          sec_count_q  = bits[34:26];
+          sec_seq_q    = bits[25:16];
+          sec_step_q   = bits[15:0];
+          index_q      = 0;
+          record_count_q = 0;
+          if (sec_count_q == '0 || int'(sec_start_q) + int'(sec_count_q) > int'(CFG.prb_limit)) begin
+            parse_q = PARSE_SKIP;
+          end else begin
+            parse_q = PARSE_RECORDS;
+          end
+        end
+      end
+      PARSE_RECORDS: begin
+        if (index_q == int'(sec_count_q)) begin
+          parse_q = PARSE_SKIP;
+        end else if (record_count_q == 0 && !record_valid(value, sec_step_q == '0)) begin
+          fill_rest();
+        end else begin
+          if (record_count_q == 0) begin
+            record_size_q = record_size(value);
+          end
+          record_q[record_count_q] = value;
+          record_count_q++;
+          if (record_count_q == record_size_q) begin
+            cut             = section_cut(1'b0);
+            cut.size        = 6'(record_size_q);
+            cut.item.method = record_q[0][7:4];
+            cut.item.param  = record_q[0][3:0];
+            for (int b = 1; b < record_size_q; b++) begin
+              cut.item.payload[b-1] = record_q[b];
+            end
+            expect_q.push_back(cut);
+            index_q++;
+            record_count_q = 0;
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A packet that ends inside its section fills the rest of it
+  task automatic end_packet();
+    if (parse_q == PARSE_RECORDS) begin
+      fill_rest();
+    end
+    parse_q = PARSE_SKIP;
+  endtask
+
+  logic take;
+  logic broken;
+
+  assign take   = s_axis_pkt_tvalid && s_axis_pkt_tready;
+  assign broken = |(s_axis_pkt_tkeep[PKT_BYTES-1:1] & ~s_axis_pkt_tkeep[PKT_BYTES-2:0]);
+
+  // The walk updates the parse state byte by byte within the cycle
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_q.delete();
+      open_q <= 1'b0;
+    end else begin
+      if (item_valid && expect_q.size() != 0) begin
+        void'(expect_q.pop_front());
+      end
+      if (take) begin
+        if (!open_q) begin
+          parse_q     = PARSE_HEADER;
+          hdr_count_q = 0;
+        end
+        if (broken) begin
+          if (parse_q == PARSE_HEADER) begin
+            parse_q = PARSE_SKIP;
+          end
+          end_packet();
+        end else begin
+          for (int b = 0; b < PKT_BYTES; b++) begin
+            if (s_axis_pkt_tkeep[b]) begin
+              take_byte(s_axis_pkt_tdata[8*b+:8]);
+            end
+          end
+          if (s_axis_pkt_tlast) begin
+            end_packet();
+          end
+        end
+        open_q <= !s_axis_pkt_tlast;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // Payload bytes past the record are whatever followed it in the window
+  logic cut_ok;
+  cut_t cut_want;
+
+  always_comb begin
+    cut_ok   = 1'b0;
+    cut_want = '0;
+    if (expect_q.size() != 0) begin
+      cut_want = expect_q[0];
+      cut_ok   = item.fill == cut_want.item.fill && item.method == cut_want.item.method
+                 && item.param == cut_want.item.param && item.stream == cut_want.item.stream
+                 && item.prb == cut_want.item.prb && item.seq == cut_want.item.seq
+                 && item.step == cut_want.item.step && item.first == cut_want.item.first
+                 && item.last == cut_want.item.last;
+      for (int b = 0; b < MAX_PAYLOAD_BYTES; b++) begin
+        if (b + 1 < int'(cut_want.size) && item.payload[b] != cut_want.item.payload[b]) begin
+          cut_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions: cuts and downlink credits
+  // ===========================================================================
+
+  logic [31:0] dl_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_owed_q <= '0;
+    end else begin
+      dl_owed_q <= dl_owed_q + 32'(item_valid) - 32'(dl_credit);
+    end
+  end
+
+  a_cut_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) item_valid |-> cut_ok)
+  else
+    $error(
+        "cut of stream %0d PRB %0d (fill %0d) is not the next record of the packets, %0d expected",
+        item.stream,
+        item.prb,
+        item.fill,
+        expect_q.size()
+    );
+
+  a_dl_emit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) dl_emit |-> dl_credits != '0)
+  else $error("cut made without a downlink credit");
+
+  a_dl_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(dl_credits) <= DL_PRB_SLOTS)
+  else $error("%0d downlink credits for %0d PRB slots", dl_credits, DL_PRB_SLOTS);
+
+  a_dl_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(dl_credits) + dl_owed_q + 32'(dl_cut_valid) + 32'(item_valid) == DL_PRB_SLOTS)
+  else $error("downlink credits held and owed do not add up to the PRB slots");
+
+  // ===========================================================================
+  // Source standing
+  // ===========================================================================
+
+  logic [SOURCES-1:0]                   masked;
+  logic [SOURCES-1:0][SECTION_ID_W-1:0] distance;
+  logic [SOURCES-1:0]                   marked;
+  logic [SOURCES-1:0]                   unmarked;
+  logic [SOURCES-1:0]                   paired;
+  logic [SOURCES-1:0]                   stale;
+  logic [SOURCES-1:0]                   contributing;
+  logic [SOURCES-1:0]                   issue_pop;
+  logic [SOURCES-1:0]                   discard;
+  logic [SOURCES-1:0]                   discard_ok;
+  logic [SOURCES-1:0]                   clear_to_issue;
+  logic [SOURCES-1:0]                   acts;
+  logic [SOURCES-1:0]                   run_q;
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      masked[s]       = section_on && section_mask[s];
+      distance[s]     = head_id[s] - issue.user.section_id;
+      marked[s]       = head_valid[s] && head_mark[s];
+      unmarked[s]     = head_valid[s] && !head_mark[s];
+      paired[s]       = marked[s] && distance[s] == '0;
+      stale[s]        = marked[s] && distance[s][SECTION_ID_W-1];
+      contributing[s] = masked[s] && ((state[s] == ST_WAIT && paired[s])
+                                   || (state[s] == ST_IN && unmarked[s]));
+      issue_pop[s]    = issue_valid && issue.add[s];
+      discard[s]      = pop[s] && !issue_pop[s];
+
+      discard_ok[s]   = (masked[s] && state[s] == ST_WAIT && (unmarked[s] || stale[s]))
+                      || (run_q[s] && unmarked[s])
+                      || (masked[s] && state[s] == ST_ABSENT && (unmarked[s] || paired[s]));
+
+      clear_to_issue[s] = !masked[s] || state[s] == ST_ABSENT || state[s] == ST_ENDED
+                        || contributing[s] || (state[s] == ST_IN && marked[s])
+                        || (state[s] == ST_WAIT && persist[s]);
+
+      acts[s]         = (masked[s] && state[s] == ST_WAIT && (unmarked[s] || stale[s] || paired[s]))
+                      || (masked[s] && state[s] == ST_IN && unmarked[s])
+                      || (masked[s] && state[s] == ST_ABSENT && (unmarked[s] || paired[s]))
+                      || (run_q[s] && unmarked[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if ((discard[s] && masked[s] && state[s] == ST_WAIT && stale[s] && !head_last[s])
+            || (issue_pop[s] && issue.last && !head_last[s])) begin
+          run_q[s] <= 1'b1;
+        end else if (marked[s] || (pop[s] && head_last[s])) begin
+          run_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions: pops
+  // ===========================================================================
+
+  a_issue_add :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    issue_valid |-> issue.add == MAX_SOURCES'(contributing))
+  else $error("issue adds sources %b, the contributing sources are %b", issue.add, contributing);
+
+  a_issue_pops :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    issue_valid |-> (issue.add & ~MAX_SOURCES'(pop)) == '0 && (issue.add & ~SOURCE_MASK) == '0)
+  else $error("issue adds sources %b but pops %b", issue.add, pop);
+
+  a_issue_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    issue_valid |-> &clear_to_issue)
+  else $error("beat issued while sources %b block the section", ~clear_to_issue);
+
+  a_issue_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    issue_valid |-> issue.user.fill == (issue.add == '0))
+  else $error("fill flag disagrees with the contributing sources");
+
+  a_discard_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (discard & ~discard_ok) == '0)
+  else $error("sources %b discard a beat that no pairing rule discards", discard & ~discard_ok);
+
+  a_run_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) run_q == discarding)
+  else $error("stale or long discard under way at %b, expected %b", discarding, run_q);
+
+  // ===========================================================================
+  // Section order
+  // ===========================================================================
+
+  ru_ul_desc_t                  desc_in;
+  logic        [    PRB_W:0]     desc_end;
+  logic                          desc_ok;
+  logic                          out_take;
+  // verilator lint_off UNUSEDSIGNAL
+  ru_ul_user_t                   out_user;
+  ru_ul_desc_t                   desc_q    [$];
+  logic        [       31:0]     out_pos_q;
+  ru_ul_desc_t                   desc_want;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                          order_ok;
+
+  assign desc_in  = ru_ul_desc_t'(s_axis_uldesc_tdata);
+  assign desc_end = (PRB_W + 1)'(desc_in.start_prb) + (PRB_W + 1)'(desc_in.prb_count);
+  assign desc_ok  = desc_in.mask != '0 && (desc_in.mask & ~SOURCE_MASK) == '0
+                    && desc_in.prb_count != '0 && 32'(desc_end) <= CFG.prb_limit
+                    && desc_in.shift <= SHIFT_W'(2);
+  assign out_take = m_axis_ul_tvalid && m_axis_ul_tready;
+  assign out_user = ru_ul_user_t'(m_axis_ul_tuser);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_q.delete();
+      out_pos_q <= '0;
+    end else begin
+      if (out_take) begin
+        out_pos_q <= m_axis_ul_tlast ? '0 : out_pos_q + 1;
+        if (m_axis_ul_tlast && desc_q.size() != 0) begin
+          void'(desc_q.pop_front());
+        end
+      end
+      if (s_axis_uldesc_tvalid && s_axis_uldesc_tready && desc_ok) begin
+        desc_q.push_back(desc_in);
+      end
+    end
+  end
+
+  always_comb begin
+    order_ok  = 1'b0;
+    desc_want = '0;
+    if (desc_q.size() != 0) begin
+      desc_want = desc_q[0];
+      order_ok  = out_user.section_id == desc_want.section_id && out_user.tag == desc_want.tag
+                  && out_user.mark == (out_pos_q == 0)
+                  && m_axis_ul_tlast == (out_pos_q + 1 == 2 * 32'(desc_want.prb_count));
+    end
+  end
+
+  a_section_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) out_take |-> order_ok)
+  else
+    $error(
+        "output beat %0d of section %0d tag %0d, expected beat of section %0d tag %0d of %0d PRBs",
+        out_pos_q,
+        out_user.section_id,
+        out_user.tag,
+        desc_want.section_id,
+        desc_want.tag,
+        desc_want.prb_count
+    );
+
+  // ===========================================================================
+  // Assertions: source FIFOs, heads and output credits
+  // ===========================================================================
+
+  logic [SOURCES-1:0]              ram_write;
+  logic [SOURCES-1:0]              ram_read;
+  logic [SOURCES-1:0][ADDR_W:0]    ram_count;
+  logic [SOURCES-1:0][31:0]        inside_q;
+  logic [       31:0]              ul_owed_q;
+
+  // The port internals are reached by name from the top level
+  for (genvar source = 0; source < SOURCES; source++) begin : g_port
+    assign ram_write[source] = g_source[source].u_port.write;
+    assign ram_read[source]  = g_source[source].u_port.read;
+    assign ram_count[source] = g_source[source].u_port.ram_count_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q  <= '0;
+      ul_owed_q <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        inside_q[s] <= inside_q[s] + 32'(s_axis_src_tvalid[s] && s_axis_src_tready[s])
+                       - 32'(pop[s]);
+      end
+      ul_owed_q <= ul_owed_q + 32'(issue_valid) - 32'(ul_credit);
+    end
+  end
+
+  logic fifo_ok;
+
+  always_comb begin
+    fifo_ok = 1'b1;
+    for (int s = 0; s < SOURCES; s++) begin
+      if ((ram_write[s] && 32'(ram_count[s]) >= FIFO_DEPTH) || (ram_read[s] && ram_count[s] == '0)
+          || inside_q[s] > PORT_HOLD) begin
+        fifo_ok = 1'b0;
+      end
+    end
+  end
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fifo_ok)
+  else $error("source FIFO written while full, read while empty or over its capacity");
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (pop & ~head_valid) == '0)
+  else $error("sources %b popped without a head beat", pop & ~head_valid);
+
+  a_issue_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    issue_valid |-> ul_credits != '0 && ul_owed_q < UL_OUT_SLOTS)
+  else $error("beat issued with every output slot taken");
+
+  a_ul_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(ul_credits) + ul_owed_q == UL_OUT_SLOTS)
+  else $error("%0d output credits held and %0d owed for %0d slots", ul_credits, ul_owed_q,
+              UL_OUT_SLOTS);
+
+  // ===========================================================================
+  // Assertions: progress
+  // ===========================================================================
+
+  // A head beat that the active section takes or discards waits at most the
+  // largest window seen during the wait plus BOUND counted cycles. Cycles
+  // without an output credit and cycles in which another source discards a
+  // beat are not counted.
+  logic [SOURCES-1:0][31:0] age_q;
+  logic [SOURCES-1:0][31:0] limit_q;
+  logic [SOURCES-1:0]       waits;
+  logic [SOURCES-1:0]       counted;
+  logic [       31:0]       window_used;
+
+  assign window_used = (window == '0) ? 32'd1 : 32'(window);
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      waits[s]   = acts[s] && !pop[s];
+      counted[s] = ul_credits != '0 && (discard & ~(SOURCES'(1) << s)) == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q   <= '0;
+      limit_q <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (!waits[s]) begin
+          age_q[s]   <= '0;
+          limit_q[s] <= window_used;
+        end else begin
+          if (counted[s]) begin
+            age_q[s] <= age_q[s] + 1;
+          end
+          if (window_used > limit_q[s]) begin
+            limit_q[s] <= window_used;
+          end
+        end
+      end
+    end
+  end
+
+  // The window counts the cycles with a credit, a blocking source and some
+  // head beat, from the last issue or the section's start. When it reaches
+  // the window, every blocking source without a head beat is made absent.
+  logic [       31:0] window_count_q;
+  logic               window_counting;
+  logic               window_expire;
+  logic [SOURCES-1:0] late_due_q;
+  logic [SOURCES-1:0] late_missed;
+
+  assign window_counting = section_on && ul_credits != '0 && !(&clear_to_issue) && head_valid != '0;
+  assign window_expire   = window_counting && window_count_q + 1 >= window_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+      late_due_q     <= '0;
+    end else begin
+      if (issue_valid || !section_on) begin
+        window_count_q <= '0;
+      end else if (window_counting) begin
+        window_count_q <= window_count_q + 1;
+      end
+      late_due_q <= window_expire ? ~clear_to_issue & ~head_valid : '0;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      late_missed[s] = late_due_q[s] && state[s] != ST_ABSENT;
+    end
+  end
+
+  a_window_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) late_missed == '0)
+  else $error("sources %b blocked at the window's end but were not made absent", late_missed);
+
+  logic progress_ok;
+
+  always_comb begin
+    progress_ok = 1'b1;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (waits[s] && age_q[s] > limit_q[s] + BOUND) begin
+        progress_ok = 1'b0;
+      end
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) progress_ok)
+  else $error("a source head beat waited past the window");
+
+endmodule
+
+bind fhc_ru_top fhc_ru_sva #(
+    .CFG(CFG)
+) u_ru_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_pkt_tvalid   (s_axis_pkt_tvalid),
+    .s_axis_pkt_tready   (s_axis_pkt_tready),
+    .s_axis_pkt_tdata    (s_axis_pkt_tdata),
+    .s_axis_pkt_tkeep    (s_axis_pkt_tkeep),
+    .s_axis_pkt_tlast    (s_axis_pkt_tlast),
+    .item_valid          (item_valid),
+    .item                (item),
+    .dl_credit           (dl_credit),
+    .dl_emit             (u_unpack.emit),
+    .dl_credits          (u_unpack.credits_q),
+    .dl_cut_valid        (u_unpack.cut_valid_q),
+    .s_axis_uldesc_tvalid(s_axis_uldesc_tvalid),
+    .s_axis_uldesc_tready(s_axis_uldesc_tready),
+    .s_axis_uldesc_tdata (s_axis_uldesc_tdata),
+    .window              (ctrl.window),
+    .s_axis_src_tvalid   (s_axis_src_tvalid),
+    .s_axis_src_tready   (s_axis_src_tready),
+    .head_valid          (head_valid),
+    .head_mark           (head_mark),
+    .head_id             (head_id),
+    .head_last           (head_last),
+    .pop                 (pop),
+    .issue_valid         (issue_valid),
+    .issue               (issue),
+    .ul_credit           (ul_credit),
+    .ul_credits          (u_align.credits_q),
+    .section_on          (u_align.section_on),
+    .section_mask        (u_align.cur_q.mask),
+    .state               (u_align.state_q),
+    .persist             (u_align.persist_absent),
+    .discarding          (u_align.discard_q),
+    .m_axis_ul_tvalid    (m_axis_ul_tvalid),
+    .m_axis_ul_tready    (m_axis_ul_tready),
+    .m_axis_ul_tuser     (m_axis_ul_tuser),
+    .m_axis_ul_tlast     (m_axis_ul_tlast)
+);
