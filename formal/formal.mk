@@ -8,6 +8,7 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 packer/packer.sby:prove_bytes \
                 packer/packer.sby:bmc \
                 packer/packer.sby:cover \
+                ru/ru.sby:unpack_bytes \
                 credit/credit.sby:prove \
                 credit/credit.sby:prove_odd \
                 credit/credit.sby:prove_full \
@@ -28,7 +29,6 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 bfw/bfw.sby:result_cover \
                 bfw/bfw.sby:table \
                 bfw/bfw.sby:table_cover \
-                ru/ru.sby:unpack_bytes \
                 ru/ru.sby:unpack_credits \
                 ru/ru.sby:unpack_cover \
                 ru/ru.sby:align_pops \
