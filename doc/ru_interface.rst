@@ -295,7 +295,10 @@ the downlink sends one beat every cycle, which is one PRB every two cycles,
 for every mix of methods and parameters and every section length from 1 to
 273 PRBs. This includes eight 4-byte records in one beat and a section
 header in every packet. The packet port lowers TREADY when the byte window
-is full.
+is full. The window takes the next beat while it holds at most 96 bytes
+that are not yet cut, and the port's input buffer holds two beats in front
+of it, so with the output stalled the port takes beats until more than 96
+bytes wait in the window and two more beats wait in the buffer.
 
 The first output beat of a record is on the output, TVALID high, no later
 than 24 cycles after the later of two events: the cycle in which the input

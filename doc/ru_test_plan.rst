@@ -396,7 +396,10 @@ The unit suites check the two units whose rules have the most cases with
 models of their own, cycle by cycle. ``ru_unit/unpack`` drives
 ``fhc_ru_unpack`` with random sections, every packet error, enables and
 credits held back, and checks every item and the event counts against its
-own model (``test_ru_unpack``, 9 tests). ``ru_unit/align`` drives the source ports
+own model (``test_ru_unpack``, 10 tests). Its ``test_window_capacity``
+holds every credit and checks that the port takes beats until more than 96
+uncut bytes wait in the window and two beats in the input buffer.
+``ru_unit/align`` drives the source ports
 and ``fhc_ru_ul_align`` with pairing, window, persistence, skew, queue,
 enable and reset cases, in the shipped and the small configuration
 (``test_ru_ul_align`` and ``test_ru_ul_align_small``, 17 tests each).

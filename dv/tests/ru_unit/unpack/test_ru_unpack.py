@@ -18,6 +18,8 @@ PRB_LIMIT = 273
 STREAMS = 16
 SEQ_MOD = 1024
 CREDIT_SLOTS = 8
+WINDOW_ROOM = 96
+INPUT_BUFFER_BEATS = 2
 ITEM_LATENCY = 14
 PROMPT_CREDIT_DELAY = 12
 IDLE_WITHIN = 16
@@ -1004,3 +1006,30 @@ async def test_reset_mid_traffic(dut):
         env.send_packets(5)
         await env.drain()
     dut._log.info("%s", dict(env.totals))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_window_capacity(dut):
+    """With every credit held, the window fills until more than 96 uncut
+    bytes wait, and the input buffer takes two beats more."""
+    env = await start_env(dut)
+    env.hold_until = 10**9
+
+    # The eight records cut on the reset's credits end on a beat boundary
+    header, records, step = env.traffic.section(count=30, method=1, param=0)
+    records[7] = env.traffic.record(step, 4, 0)
+    cut_bytes = HEADER_BYTES + sum(len(record) for record in records[:CREDIT_SLOTS])
+    assert cut_bytes % BEAT_BYTES == 0
+    env.send(env.traffic.beats(header + b"".join(records)))
+    await env.idle(400)
+
+    held = BEAT_BYTES
+    while held <= WINDOW_ROOM:
+        held += BEAT_BYTES
+    expected = (cut_bytes + held) // BEAT_BYTES + INPUT_BUFFER_BEATS
+    taken = len(env.phase.accepted)
+    assert env.outstanding == CREDIT_SLOTS, f"{env.outstanding} items out on held credits"
+    assert taken == expected, f"{taken} beats taken with the output stalled, expected {expected}"
+
+    env.hold_until = 0
+    await env.drain()
