@@ -484,8 +484,8 @@ source has no beat at its head, whether or not a discard is under way.
 Such a section counts the source in UL_LATE again. The persistence ends
 in any cycle in which a beat is at the source's head, masked or not and
 even if it is then discarded, after which the pairing rules apply as
-usual. A source that is dead
-for many sections therefore costs one window, not one window a section.
+usual. A source that is dead for many sections therefore costs one window,
+not one window a section.
 
 A beat is issued in a cycle when the section is active, the output has
 room, and no masked source blocks the section. It pops the head beat of
