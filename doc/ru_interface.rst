@@ -600,6 +600,23 @@ room), and an APB access may start in the first cycle after the release.
 After a reset the packet port treats its first beat as the start of a
 packet, and each source port waits for a mark (Section 4.3).
 
+The packet port has no start marker, so it cannot tell the rest of a packet
+from a new packet. When the block alone is reset while its packet master
+goes on in the middle of a packet, the rest of that packet is read as a
+packet under Sections 3.1 to 3.5. Its first six kept bytes are read as a
+section header. A header that is not valid discards the bytes through TLAST
+and is counted in DL_BAD_HEADER. A header that happens to be valid yields
+its section from the bytes that follow, with every packet error that they
+meet handled and counted as for any packet. In both cases the port is in
+step again from the beat after that TLAST, and every later packet is
+expanded as it was sent.
+
+When the packet master alone is reset in the middle of a packet, the packet
+that it cut off has no TLAST, and the block reads the bytes of the next
+packet as the rest of it. The rules of Section 3.5 apply to the joined
+bytes, the section of the next packet is lost, and the port is in step
+again from the beat after its TLAST.
+
 7 Registers
 ===========
 
