@@ -103,12 +103,25 @@ module fhc_energy_sum
     else $fatal(1, "sum too narrow for 24 squares");
   end
 
+  // The sum registers have no reset, so a random start state can hold sums
+  // that no input produces. The check waits until every stage has been
+  // loaded from the squares since the reset ended.
+  localparam int unsigned FILL_STAGES = 5;
+
+  logic [FILL_STAGES-1:0] stage_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[FILL_STAGES-2:0], 1'b1};
+    end
+  end
+
   a_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {beat_q, prev_beat_q}
-  ) |=> prb_energy >= $past(
-      beat_q
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q[FILL_STAGES-1] && !$isunknown({beat_q, prev_beat_q})
+      |=> prb_energy >= $past(beat_q))
   else $error("PRB energy sum wrapped");
 `endif
 
