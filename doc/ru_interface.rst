@@ -394,12 +394,16 @@ output tags therefore stay consecutive for an engine downstream.
 4.2 Source ports
 ----------------
 
-Each source port has a FIFO of 128 beats. s_axis_src_tready of a source is
-high while its FIFO has room, so a source may lead another by up to 128
-beats (347 ns at one beat a cycle) without backpressure, and beyond that
-is held back by TREADY alone. A beat accepted into an empty FIFO is at the
-FIFO head, where the combiner can act on it, no later than the fourth cycle
-after its acceptance.
+Each source port holds up to C beats, where C is the configured FIFO depth
+(128 at the shipped size, read in CONFIG.FIFO_DEPTH). Every beat that the
+port has accepted and the combiner has not yet popped or discarded at its
+head counts, wherever it waits in the port. s_axis_src_tready of a source
+is high exactly while its port holds fewer than C beats, so a port from
+which nothing is popped takes exactly C beats. A source may therefore lead
+another by up to C beats (347 ns at one beat a cycle) without
+backpressure, and beyond that is held back by TREADY alone. A beat
+accepted into an empty port is at the head, where the combiner can act on
+it, no later than the fourth cycle after its acceptance.
 
 Each source is handled at its FIFO head by the rules below, which apply to
 the active section and the sources of its mask. A source outside the mask,
@@ -521,8 +525,8 @@ was accepted, with m_axis_ul_tready high. The bound applies to beats whose
 issue does not wait for the window, that is while every masked source is
 paired or absent.
 
-Sources skewed by less than the FIFO depth cause no backpressure and no
-absence. A larger skew holds back the leading source by TREADY. A source
+Sources skewed by fewer than C beats (Section 4.2) cause no backpressure
+and no absence. A larger skew holds back the leading source by TREADY. A source
 that is later than CTRL.WINDOW counting cycles is absent for that section
 and counted late, so CTRL.WINDOW (reset value 512 cycles, 1.39 us) must
 exceed the largest skew that the integration accepts.
