@@ -528,8 +528,9 @@ CTRL.STATS_CLEAR sets every error and statistics counter to zero; sticky
 status bits are not affected. Where requests meet on one counter the outcome
 is:
 
-* A read in the cycle in which the counter increments returns either the old
-  or the new value; the order is free.
+* A read returns the count as it stands in the first cycle of its access
+  phase, so the cycle in which the count changes (below) decides whether a
+  read includes an event.
 * A clear in the same cycle as an increment wins: the counter reads 0
   afterwards.
 * Two events of one counter never meet, since at most one PRB is selected
@@ -537,6 +538,29 @@ is:
 
 A sticky bit that is set by an error in the same cycle as a write 1 to clear
 it stays set.
+
+The cycle from which each counter includes its event is listed below. A read
+whose access phase starts in that cycle or later returns the new count, and
+a read whose access phase starts earlier returns the old one. A sticky
+status bit is set from the same cycle as its error counter.
+
+=====================  ======================================================
+Counter                First cycle that includes the event
+=====================  ======================================================
+Statistics counter     T + 3, where T is the cycle in which the PRB's check
+                       result is on ``check_res`` with ``check_res_valid``
+                       high (Section 8)
+Error counter          A + 2, where A is the cycle in which the ingress acts
+                       on the beat or descriptor that causes the error
+=====================  ======================================================
+
+The ingress acts on a sample beat no earlier than the cycle after its port
+transfer, so an error counter never changes before the third cycle after
+that transfer. It acts in exactly the cycle after the transfer when no
+earlier beat waits in its input buffer and the beat is an unmarked beat
+outside a section, or a beat whose section's descriptor is already queued
+while the egress FIFO has room for the PRB's reservation. An error
+counter then includes the event from the third cycle after the transfer.
 
 8 Observation points for verification
 =====================================
