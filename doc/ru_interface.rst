@@ -465,20 +465,39 @@ in which all of the following hold:
 A common pause of every source therefore never counts, and a section whose
 masked sources are all silent times out once the traffic of any source
 waits behind it. The count clears when an output beat is issued and when a
-section becomes active. In the cycle in which the count reaches
-CTRL.WINDOW (a value of 0 acts as 1), every source that blocks the section
-and has no beat at all at its head in that cycle becomes absent for the
-rest of the section and is counted in UL_LATE of the source. A source
-that has a beat at its head in that cycle, even one that is being
-discarded, is not made absent then. Expiry is decided again at every
-later counting cycle while the count is at or above CTRL.WINDOW, and the
-count stops at 65535.
+section becomes active, and stops at 131071. The window has two expiries,
+with W the value of CTRL.WINDOW (a value of 0 acts as 1):
+
+* First expiry. In the counting cycle in which the count reaches W, every
+  source that blocks the section and has no beat at all at its head in
+  that cycle becomes absent for the rest of the section and is counted in
+  UL_LATE of the source. A source that has a beat at its head in that
+  cycle, even one that is being discarded, is not made absent then.
+* Second expiry. In the counting cycle in which the count reaches
+  W + 4 * prb_limit + 2 (W + 1,094 at the shipped prb_limit of 273), every
+  source that still blocks the section becomes absent and is counted in
+  UL_LATE, whatever is at its head, including a beat that is being
+  discarded.
+
+Each expiry is decided again at every later counting cycle while the count
+is at or above its threshold. The second expiry leaves room for a source
+that is late by less than W to discard two stale sections of the largest
+size (4 * prb_limit beats) before its own marked beat, so such a source
+still pairs. A source that sends unmarked beats or stale sections without
+a pause cannot hold a section beyond the second expiry.
 
 An absent source adds zeros. While the section is active it discards at
 its head every unmarked beat, and a marked beat with the section's ID
-through TLAST, without a count, and stops at any other marked beat, which
-waits for a later descriptor. This discard ends when the section is
-complete. Once the section is complete, any part of the late section
+through TLAST, and stops at any other marked beat, which waits for a later
+descriptor. This discard ends when the section is complete. A stale or
+long discard that is under way when the source is made absent goes on
+through its TLAST or up to the next marked beat, as in Section 4.3. An
+unmarked beat that the absent source discards is counted in UL_UNMARKED
+of the source when it would have been counted so by a source waiting for
+a mark, that is, unless it belongs to a stale or long discard under way,
+or to a section of this source that was paired with the active section or
+whose marked beat carries the active section's ID (the beats after such a
+marked beat up to its TLAST). Once the section is complete, any part of the late section
 that arrives later meets the pairing rules of the next section as usual:
 a marked beat is stale, and an unmarked beat is counted as unmarked.
 
@@ -492,7 +511,12 @@ usual. A source that is dead for many sections therefore costs one window,
 not one window a section.
 
 A beat is issued in a cycle when the section is active, the output has
-room, and no masked source blocks the section. It pops the head beat of
+room, and no masked source blocks the section. While a section is active
+its next output beat is therefore issued no later than the cycle after the
+count reaches the second expiry, whatever any source sends. The count
+advances in every cycle in which the output has room and some source has a
+beat at its head, so a section waits longer only while the output is
+stalled or every source is silent. It pops the head beat of
 every masked source that is paired and has not ended (the contributing
 sources) and adds them. A beat with no contributing source carries the
 fill flag. A section whose first beat has the fill flag has every masked
@@ -529,7 +553,10 @@ Sources skewed by fewer than C beats (Section 4.2) cause no backpressure
 and no absence. A larger skew holds back the leading source by TREADY. A source
 that is later than CTRL.WINDOW counting cycles is absent for that section
 and counted late, so CTRL.WINDOW (reset value 512 cycles, 1.39 us) must
-exceed the largest skew that the integration accepts.
+exceed the largest skew that the integration accepts. A masked source that
+sends unmarked beats or stale sections without a pause holds each section
+until the second expiry (Section 4.4), W + 1,094 counting cycles at the
+shipped size, and is absent for it after that.
 
 4.7 Enable
 ----------
@@ -547,17 +574,24 @@ source or register.
 ======================================  =====================================
 Case                                    Outcome
 ======================================  =====================================
-Window expiry in the cycle a late       The source has a beat at its head, so
+First expiry in the cycle a late        The source has a beat at its head, so
 beat reaches the source's head          it is not made absent. In terms of
                                         the ports, a beat accepted 4 or more
                                         cycles before the expiry cycle is
                                         never made absent, and the outcome of
                                         a beat accepted in the 3 cycles
                                         before it is free
-Window expiry while a stale section     The stale discard goes on. The
+First expiry while a stale section      The stale discard goes on. The
 is discarded at a masked source         source is made absent and counted
                                         late only if its head is empty in
                                         the expiry cycle
+Second expiry while a stale section     The source is made absent and
+or unmarked beats are discarded at a    counted late. The stale discard goes
+masked source                           on through its TLAST or up to the
+                                        next marked beat
+Second expiry in the cycle the          The source does not block in that
+source's own marked beat is at its      cycle, so it pairs
+head
 A late section that arrives after its   Its marked beat is stale for the
 section is complete                     next section (Section 4.4)
 Lost source section                     The next section's marked beat gives
@@ -569,8 +603,9 @@ Lost descriptor                         The source sections of the lost
                                         65535 for the next descriptor and
                                         are discarded as stale
 CTRL.WINDOW written during a count      The new value applies from the next
-                                        cycle. A count already at or above it
-                                        expires at the next counting cycle
+                                        cycle. A count already at or above
+                                        either new threshold expires at the
+                                        next counting cycle
 CTRL.UL_ENABLE cleared in a section     The section and every queued
                                         descriptor complete
 CTRL.DL_ENABLE cleared in a packet      The packet completes (Section 3.6)
@@ -753,7 +788,7 @@ UL_SATURATED       An output beat with a saturated component is produced
 UL_LOST[s]         Source s lost a section (Section 4.3)
 UL_STALE[s]        Source s starts the discard of a stale section
 UL_UNMARKED[s]     Source s discards an unmarked beat while it waits for a
-                   mark
+                   mark, or while it is absent (Section 4.4)
 UL_LATE[s]         Source s is made absent by the window or stays absent
                    by persistence
 UL_SHORT[s]        Source s ends a section early
