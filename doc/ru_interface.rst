@@ -1,6 +1,6 @@
-=====================================================
+=======================================================
 Reuss-FHC RU Decompressor and Uplink Combiner Interface
-=====================================================
+=======================================================
 
 1 Overview
 ==========
