@@ -95,17 +95,36 @@ module fhc_mulaw_expand
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The datapath registers have no reset, so a random start state can hold
+  // values that no input produces. The checks wait until every stage has
+  // been loaded since the reset ended. The operands reach this stage by
+  // different paths from the ingress, so the wait covers the whole path.
+  localparam int unsigned FILL_CYCLES = 24;
+
+  logic [FILL_CYCLES-1:0] stage_valid_q;
+  logic                   settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[FILL_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  assign settled = stage_valid_q[FILL_CYCLES-1];
+
   initial begin
     assert (ERR_W >= 16 - MANT_W)
     else $fatal(1, "error field too narrow for the bound");
   end
 
   a_over_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) over |-> err == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) settled && over |-> err == '0)
   else $error("out-of-bound error not cleared");
 
   a_err_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !$isunknown(
       err
   ) |-> (err <= ERR_W'(ERR_BOUND)) && (err >= -ERR_W'(ERR_BOUND)))
   else $error("mu-law error outside its bound");

@@ -114,10 +114,28 @@ module fhc_mulaw_lane
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The datapath registers have no reset, so a random start state can hold
+  // values that no input produces. The checks wait until every stage has
+  // been loaded since the reset ended.
+  localparam int unsigned FILL_CYCLES = 3;
+
+  logic [FILL_CYCLES-1:0] stage_valid_q;
+  logic                   settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[FILL_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  assign settled = stage_valid_q[FILL_CYCLES-1];
+
   // Skip time 0, where one simulator evaluates assertions on random start values
   logic checks_off;
 
-  assign checks_off = !rst_n || $time == 0;
+  assign checks_off = !rst_n || !settled || $time == 0;
 
   // Decoded magnitude of a code, and half its step
   function automatic int unsigned decode_magnitude(input logic [FIELD_W-1:0] field);
