@@ -4,7 +4,8 @@
 
 module tb_ru_sys_dl (
     input logic clk,
-    input logic rst_n,
+    input logic rst_n,      // RU block
+    input logic fhc_rst_n,  // engine
 
     // Engine samples and descriptors
     input  logic                             s_axis_iq_tvalid,
@@ -65,7 +66,7 @@ module tb_ru_sys_dl (
 
   fhc_top u_engine (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (fhc_rst_n),
       .s_axis_iq_tvalid    (s_axis_iq_tvalid),
       .s_axis_iq_tready    (s_axis_iq_tready),
       .s_axis_iq_tdata     (s_axis_iq_tdata),
