@@ -123,15 +123,17 @@ class ResetDomain:
                 self._releasing = True
 
     def _begin(self):
-        self.in_reset = True
-        self.rst_n.set(0)
-        self.resets.append(self.cycle)
-        self.epoch += 1
+        # Members are reset ahead of the epoch change, so that a packet
+        # that the reset cuts keeps the epoch in which it was sent
         for agent in self.members:
             if isinstance(agent, _Source):
                 agent.flush()
             elif hasattr(agent, "reset"):
                 agent.reset()
+        self.in_reset = True
+        self.rst_n.set(0)
+        self.resets.append(self.cycle)
+        self.epoch += 1
 
     def close_cycle(self, cycle):
         dut = self.env.dut
