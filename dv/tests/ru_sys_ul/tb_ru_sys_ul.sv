@@ -4,7 +4,8 @@
 
 module tb_ru_sys_ul (
     input logic clk,
-    input logic rst_n,
+    input logic rst_n,      // RU block
+    input logic fhc_rst_n,  // engine
 
     // RU uplink descriptors and sources
     input  logic                                s_axis_uldesc_tvalid,
@@ -118,7 +119,7 @@ module tb_ru_sys_ul (
 
   fhc_top engine (
       .clk,
-      .rst_n,
+      .rst_n               (fhc_rst_n),
       .s_axis_iq_tvalid    (ul_tvalid),
       .s_axis_iq_tready    (ul_tready),
       .s_axis_iq_tdata     (ul_tdata),
