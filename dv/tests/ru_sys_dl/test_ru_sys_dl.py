@@ -457,6 +457,7 @@ async def run_reset(dut, seed, block, point, cycles=14_000):
                       f"{len(cut_bytes)} bytes cut: "
                       f"{describe_outcome(models[0], whole) if cut else 'no packet cut'}")
     assert not errors, "\n".join(errors[:20])
+    return models[-1].packets[0] if block == "ru" and cut else None
 
 
 @cocotb.test(**watchdog(16_000))
@@ -494,3 +495,16 @@ async def test_engine_reset_in_traffic(dut, point):
     next one as the RU model does, and every sample after that packet
     equals the engine's inline result."""
     await run_reset(dut, 65 + POINTS.index(point), "engine", point)
+
+
+@cocotb.test(**watchdog(14_000))
+@cocotb.parametrize(seed=(100, 123))
+async def test_ru_reset_rest_with_valid_header(dut, seed):
+    """An RU reset inside a packet whose rest happens to start with a valid
+    section header: its section is expanded, and its packet error, a long
+    packet or an undefined record, is handled as for any packet. The seeds
+    are those that give such a rest."""
+    outcome = await run_reset(dut, seed, "ru", "record")
+    assert outcome is not None and outcome.header is not None \
+        and outcome.error != "dl_bad_header", \
+        f"the rest of the cut packet has no valid header with seed {seed}: {outcome}"
