@@ -182,6 +182,18 @@ The downlink features are listed below.
      - ``test_ru_dl_errors.test_reset_mid_traffic``,
        ``test_ru_idle_reset.test_reset_rules``
      - ``c_reset_in_packet``
+   * - The engine's packets with the RU block alone reset after a first
+       beat, a later beat, before a last beat and between packets, and a
+       rest that starts with a valid section header
+     - 6
+     - ``test_ru_sys_dl.test_ru_reset_in_traffic``,
+       ``test_ru_sys_dl.test_ru_reset_rest_with_valid_header``
+     - None
+   * - The engine alone reset at the same four points of its packets, so
+       that the RU block joins a cut packet with the next one
+     - 6
+     - ``test_ru_sys_dl.test_engine_reset_in_traffic``
+     - None
    * - Every case above mixed at random
      - 3
      - ``test_ru_dl_random.test_random_mix``
@@ -313,6 +325,13 @@ The uplink features are listed below.
        framing errors
      - 2.6
      - ``test_ru_sys_ul.test_sys_uplink_compressed``
+     - None
+   * - The RU block alone and the engine alone reset after a marked
+       beat, a later beat, the last beat but one and a last beat of an
+       uplink section
+     - 6
+     - ``test_ru_sys_ul.test_sys_ru_reset_in_section``,
+       ``test_ru_sys_ul.test_sys_engine_reset_in_section``
      - None
    * - Every case above mixed at random
      - 4
@@ -764,7 +783,10 @@ The cases below are not tested or are tested only in part.
   block quiet.
 * The top-level tests set CTRL.WINDOW to at most 1000 cycles. Values near
   65535 and a count held at its limit are not reached.
-* The case of an engine fed by the uplink output and not reset with it
-  (Section 6) is an integration rule and is not simulated.
+* An engine fed by the uplink output and not reset with it (Section 6) is
+  simulated only with its descriptors at most four sections ahead of the
+  link, which keeps the sections lost to the reset within the engine's tag
+  rule. A reset that loses more sections than the rule allows is not
+  simulated.
 * The netlist suite ``ru_gls`` runs under ``make gls`` and is not part of
   the runs of this plan.
