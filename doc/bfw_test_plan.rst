@@ -351,8 +351,40 @@ buffer, the beam table and the egress around the unit.
    * - Netlist from X: every control output known and at its reset value, ID read in the first cycle after reset, short traffic against the model
      - 8
      - ``bfw_gls``: ``test_reset_from_x``, ``test_traffic``
+   * - A beam in use rewritten once a PRB for 320 PRBs at L = 16 and L = 1, with the output ready and under 50% random backpressure: every PRB equal over both passes to exactly one allowed table, a mix failing; counters exact
+     - 5.1, 6.2
+     - ``test_bfw_table_race.test_rewrite_every_prb_l16``, ``test_rewrite_every_prb_l16_backpressure``, ``test_rewrite_every_prb_l1``, ``test_rewrite_every_prb_l1_backpressure``
+   * - A transfer's last beat from 3 cycles before to 3 after a CLEAR_BEAMS access phase, each placement after a reset with an IRQ_ENABLE write in the first cycle after it, the sequencer idle and held inside a PRB: outcome, TREADY low from the cycle after the access phase, every counter, sticky bits, irq and the table read by the next PRBs
+     - 6.3, 8
+     - ``test_bfw_table_race.test_clear_sweep_idle``, ``test_bfw_table_race.test_clear_sweep_held``
 
 The probe tests are in ``bfw_probe``, the one-beat test in ``bfw_cover``,
 the beam-limit and idle tests in ``bfw_mutant_kill`` (with a testbench at 40
-beams), and the netlist tests in ``bfw_gls``, which ``make gls
-TOP=fhc_bfw_small`` runs.
+beams), the table race tests in ``bfw_table``, and the netlist tests in
+``bfw_gls``, which ``make gls TOP=fhc_bfw_small`` runs.
+
+The rewrite tests bound the table of each PRB more tightly than the
+scoreboard of Section 1. Every write whose last beat came before the PRB's
+last sample beat must be in it, because no step of the PRB can issue
+before that beat, and no write whose last beat came later than L + 6
+cycles before the PRB's first output beat may be, because the first step
+precedes that beat by at least L - 1 + D cycles. A PRB whose bounds allow
+more than one table must equal exactly one of them over all 12 beats. The
+weight source queues a transfer only after s_axis_bfw_tready shows the
+last one written, so that the last beats fall at every phase of the PRB
+stream and not just after a boundary.
+
+The clear sweep expects the outcomes below for a last beat n cycles from
+the access phase. With the sequencer idle every cycle is a PRB boundary,
+so a beam whose last beat comes before the access phase is written in a
+cycle before the clear applies. Held inside a PRB, no boundary comes before
+the hold ends.
+
+==========  ==================================  ==================================
+n           Sequencer idle                      Sequencer held inside a PRB
+==========  ==================================  ==================================
+-3 to -1    Written, then cleared               Discarded
+0           Discarded                           Discarded
+1 to 3      Held by TREADY, written after       Held by TREADY, written after
+            the clear                           the clear
+==========  ==================================  ==================================
