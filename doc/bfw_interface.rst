@@ -364,7 +364,9 @@ boundary from the cycle after the write's access phase on. The outcomes
 where a clear meets weight transfers are as follows.
 
 * A transfer whose last beat was accepted in or before the access phase
-  cycle and that is not yet written is discarded and counted as discarded.
+  cycle and that is not yet written when the clear applies is discarded and
+  counted as discarded. A write and a clear that fall on the same PRB
+  boundary count as a transfer not yet written.
 * s_axis_bfw_tready is low from the cycle after the access phase until the
   clear has applied. A transfer that is partly received then resumes and is
   written after the clear.
