@@ -74,6 +74,16 @@ exercise it.
      - txw_scaled
      - ``test_txw_pps_window``: ``test_delay_in_guard``,
        ``test_frame_offset_in_guard``, ``test_tolerance_in_guard``
+   * - PPS_DELAY, FRAME_OFFSET and PPS_TOLERANCE written in each cycle from
+       E - 6 to two cycles after the alignment cycle, at PPS_DELAY 8 and 21,
+       with the timer locked and with edge E ending a holdover. The old and
+       new values differ between an absorbed edge and a time jump. Each trial
+       must match the model with either value at E inside the guarded
+       cycles, with the value that the scheduler specification (Section 4.1)
+       names outside them, and with the new value at the next edge
+     - txw_scaled
+     - ``test_txw_pps_guard``: ``test_delay_sweep``,
+       ``test_frame_offset_sweep``, ``test_tolerance_sweep``
    * - ``tai_seconds`` changing in each cycle from E - 6 to E + 9, inside,
        on and outside its hold window
      - txw_scaled
