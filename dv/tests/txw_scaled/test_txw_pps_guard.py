@@ -181,7 +181,8 @@ async def run_trial(env, register, phase, holdover, offset):
     reference = edge_at(env, trial.start + 12, SECONDS) + latency(delay_old)
     await env.until(reference + 1)
 
-    # Missed edge
+    # Missed edge. The tolerance for E is written after the holdover cycle,
+    # because which cycle's PPS_TOLERANCE places that cycle is not specified.
     if holdover:
         await env.until(reference + SECOND + ENTRY_TOLERANCE + 3)
     await read_timer(env, trial, cleared)
