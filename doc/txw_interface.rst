@@ -248,7 +248,10 @@ alignment cycle of E, placed with the PPS_DELAY in force before the write. A
 write of PPS_DELAY, FRAME_OFFSET or PPS_TOLERANCE whose effect cycle falls in
 the guarded cycles is applied to the alignment of E with either its old or
 its new value, and the whole outcome of that alignment (time outputs, LOCKED,
-PPS_ERROR and TIME_JUMP) follows that one value. Every later edge uses the
+PPS_ERROR and TIME_JUMP) follows that one value. HOLDOVER and MISSING_PPS
+follow Section 4.4 alone, so at an edge that ends a holdover a
+PPS_TOLERANCE write can apply to the holdover cycle and not to the
+alignment, or the other way round. Every later edge uses the
 new value. A write whose effect cycle comes before the guarded cycles applies
 to edge E, and one whose effect cycle comes after them applies from the next
 edge on.
@@ -311,7 +314,13 @@ While LOCKED is set, the timer counts the cycles since the last alignment
 cycle. When no alignment cycle has come within one second plus
 PPS_TOLERANCE of the last one, HOLDOVER is set in the cycle that starts one
 second plus PPS_TOLERANCE plus one cycle after the last alignment cycle (the
-holdover cycle), and the MISSING_PPS event is raised in it. The timer keeps counting and releases
+holdover cycle), and the MISSING_PPS event is raised in it. The decision in
+a cycle c uses the PPS_TOLERANCE in force in cycle c - 2, so the holdover
+cycle is the first cycle c whose distance from the last alignment cycle
+exceeds one second plus that value. A write that lowers PPS_TOLERANCE
+below the time already passed therefore sets HOLDOVER in the second cycle
+after its effect cycle, and a write that raises it after the holdover cycle
+leaves HOLDOVER set. The timer keeps counting and releases
 go on. The next alignment cycle clears HOLDOVER and is compared as usual.
 MISSING_PPS is raised once for each entry into holdover. An alignment cycle
 that falls in the cycle in which HOLDOVER would be set wins, so HOLDOVER
