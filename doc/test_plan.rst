@@ -13,6 +13,12 @@ measured under Verilator, where ``dv/cover/fhc_cover.sv`` is bound into
 ``fhc_top`` to count the cover points of Section 4. The bind module is part
 of the coverage build only and never of ``rtl/fhc.f``.
 
+Top-level tests start from a random two-state state on both simulators.
+The environment holds rst_n low for exactly one rising edge of clk, at the
+start of every test and in every reset test, and fails the test when a
+reset lasts any other number of cycles. Only ``test_random`` draws longer
+resets, of one to five cycles, to soak them as well.
+
 Suites live in ``dv/tests`` and are run by ``dv/run_tests.py``. Top-level
 tests end with a replay of every accepted transfer into the model, which
 checks each packet byte, each inline check result, the error counters and

@@ -4,7 +4,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 from . import apb
@@ -13,6 +13,7 @@ from .monitors import CheckMonitor
 from .signals import Driver, read_bit
 
 PERIOD_PS = 2500
+RESET_CYCLES = 1
 
 
 class FhcEnv:
@@ -40,6 +41,9 @@ class FhcEnv:
         self._agents = (self.iq, self.desc, self.egress, self.apb)
         self._waiters = []
         self._reset_request = None
+        self.reset_log = []
+        self._reset_edges = 0
+        self._reset_start_ps = get_sim_time("ps")
 
     # =========================================================================
     # Start, reset and time
@@ -47,19 +51,32 @@ class FhcEnv:
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
+        cocotb.start_soon(self._count_reset_edges())
         cocotb.start_soon(self._loop())
         await self.reset()
 
-    async def reset(self, cycles=4, resume=False):
+    async def reset(self, cycles=RESET_CYCLES, resume=False):
         """Asserts rst_n after a falling edge, away from the active edge, and
-        releases it after another falling edge. With resume the sources keep
-        their queues and restart from the next queued beat, as a master that
-        was not reset would; otherwise they are emptied."""
+        releases it at the first falling edge after the given number of rising
+        edges with rst_n low. With resume the sources keep their queues and
+        restart from the next queued beat, as a master that was not reset
+        would; otherwise they are emptied."""
         done = Event()
         self._reset_request = (cycles, resume, done)
         await done.wait()
 
+    async def _count_reset_edges(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if read_bit(self.dut.rst_n) == 0:
+                self._reset_edges += 1
+
     def _begin_reset(self, resume):
+        # The first reset runs from construction, where rst_n went low, so a
+        # rising edge before the first falling edge counts toward it.
+        if self.resets:
+            self._reset_edges = 0
+            self._reset_start_ps = get_sim_time("ps")
         self.in_reset = True
         self.rst_n.set(0)
         self.egress.reset()
@@ -68,6 +85,14 @@ class FhcEnv:
         for source in (self.iq, self.desc):
             source.abandon() if resume else source.flush()
         self.apb.reset()
+
+    def _release_reset(self, cycles):
+        self.rst_n.set(1)
+        duration = int(get_sim_time("ps") - self._reset_start_ps)
+        self.reset_log.append((self.resets[-1], self._reset_edges, duration))
+        if self._reset_edges != cycles or duration != cycles * PERIOD_PS:
+            self.violation(f"cycle {self.cycle}: reset of {cycles} cycles held rst_n low "
+                           f"for {self._reset_edges} rising edges and {duration} ps")
 
     async def cycles(self, count):
         await self.wait_for(lambda: False, count, None)
@@ -95,7 +120,7 @@ class FhcEnv:
     # =========================================================================
 
     async def _loop(self):
-        reset_left = 0
+        reset_cycles = 0
         reset_done = None
         releasing = False
         check_ready = False
@@ -109,14 +134,12 @@ class FhcEnv:
             # Masters stay idle in the cycle of the release, so the first
             # transfer can only happen at the second rising edge after it.
             if self._reset_request is not None:
-                reset_left, resume, reset_done = self._reset_request
+                reset_cycles, resume, reset_done = self._reset_request
                 self._reset_request = None
                 self._begin_reset(resume)
-            elif self.in_reset and not releasing:
-                reset_left -= 1
-                if reset_left <= 0:
-                    self.rst_n.set(1)
-                    releasing = True
+            if self.in_reset and not releasing and self._reset_edges >= reset_cycles:
+                self._release_reset(reset_cycles)
+                releasing = True
 
             for agent in self._agents:
                 agent.drive(self.cycle)

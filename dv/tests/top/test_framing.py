@@ -282,7 +282,7 @@ async def test_reset_mid_section(dut):
         env.send(section, desc_gap=16)
     await env.wait_for(lambda: len(env.egress.packets) >= 3 and env.iq.current is not None
                        and not env.iq.current.tuser & 1, 5_000, "mid-section beat")
-    await env.reset(cycles=3, resume=True)
+    await env.reset(resume=True)
 
     after = Good(maker, rng, first=len(before.sent))
     for _ in range(6):

@@ -435,6 +435,8 @@ class Soak:
             delay = int(rng.integers(30, 600))
             await env.wait_for(lambda: env.cycle >= first + delay and env.iq.current is not None
                                and not env.iq.current.tuser & 1, 5_000, None)
+            # Lengths of one to five cycles, so that longer resets than the
+            # environment's one cycle are soaked too
             await env.reset(cycles=int(rng.integers(1, 6)), resume=True)
             self.after_reset()
 

@@ -128,7 +128,7 @@ async def test_ten_descriptors_ahead(dut):
 # =============================================================================
 
 async def reset_then_traffic(env, maker, rng):
-    await env.reset(cycles=3)
+    await env.reset()
     after = [plain(maker, rng, 9, 3, start_prb=40 + index) for index in range(4)]
     env.send_all(after)
     return after

@@ -10,6 +10,7 @@ from tb import FhcEnv
 from tb import apb
 from tb.axis import IqBeat
 from tb.checker import ModelChecker
+from tb.env import RESET_CYCLES
 from tb.signals import read_bit
 
 # =============================================================================
@@ -125,7 +126,7 @@ def fail_on(cases, what):
 # Reset with work queued for the first cycle after it
 # =============================================================================
 
-async def reset_and_queue(env, queue_work, cycles=4, resume=False):
+async def reset_and_queue(env, queue_work, cycles=RESET_CYCLES, resume=False):
     """Resets the block and, while rst_n is low, lets queue_work put items on
     the masters so that they are offered in the first cycle after the
     release. Returns the cycle number of the first rising edge after the
