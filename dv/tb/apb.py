@@ -70,11 +70,12 @@ class ApbResult:
 
 
 class _Request:
-    def __init__(self, write, addr, data, strb):
+    def __init__(self, write, addr, data, strb, setup_cycle=None):
         self.write = write
         self.addr = addr
         self.data = data
         self.strb = strb
+        self.setup_cycle = setup_cycle
         self.done = Event()
         self.result = None
         self.waits = 0
@@ -107,6 +108,11 @@ class ApbMaster:
         result = await self.read(addr)
         return result.data
 
+    async def read_at(self, addr, setup_cycle):
+        """Reads with the setup phase in the given cycle, or as soon as the
+        bus is free after it."""
+        return await self._issue(_Request(0, addr, 0, 0, setup_cycle))
+
     async def _issue(self, request):
         self.queue.append(request)
         await request.done.wait()
@@ -132,7 +138,7 @@ class ApbMaster:
             return
         if self.phase == "access":
             return
-        if not self.queue:
+        if not self.queue or (self.queue[0].setup_cycle or 0) > cycle:
             self.psel.set(0)
             self.penable.set(0)
             return

@@ -5,16 +5,17 @@
 import cocotb
 import numpy as np
 
-from model import traffic
+from model import fhc_model, traffic
 from tb import SectionMaker
 from tb import apb
 from tb.signals import read_bit
 
 from regs_common import (CTRL_MASK, CTRL_RESET, IRQ_ENABLE_MASK, STATS_CLEAR,
                          STATUS_IDLE, STATUS_STICKY, STREAM_CFG_MASK,
-                         STREAM_CFG_RESET, STREAMS, compare_snapshot, fail_on,
-                         register_name, reset_and_queue, reset_values,
-                         snapshot, start_env, stat_addresses, unmarked_beats)
+                         STREAM_CFG_RESET, STREAMS, compare_snapshot, error_delta,
+                         fail_on, model_errors, register_name, reset_and_queue,
+                         reset_values, snapshot, start_env, stat_addresses,
+                         unmarked_beats)
 
 TIMEOUT_US = 60
 
@@ -382,4 +383,248 @@ async def test_pprot_ignored(dut):
         if not unmapped.slverr:
             cases.append(f"PPROT {prot}: no PSLVERR at 0x014")
     fail_on(cases, "PPROT")
+    env.assert_clean()
+
+
+# =============================================================================
+# Counter read timing
+# =============================================================================
+
+# Reads run back to back from EARLY cycles before the port transfer of the
+# event to LATE cycles after the first cycle that includes it. The beat waits
+# BEAT_LEAD idle cycles, so the first read can be placed ahead of it.
+EARLY = 4
+LATE = 4
+BEAT_LEAD = 8
+
+# First cycle that includes the event: an error from an unmarked beat outside
+# a section, counted from its transfer, and a statistics event, counted from
+# its check result
+ERROR_INCLUDED = 3
+STAT_INCLUDED = 3
+
+TIMING_STREAM = 5
+
+
+def model_stats(checker):
+    checker.epochs = []
+    return [list(row) for row in checker.replay()[-1].stats]
+
+
+def stat_delta(before, after):
+    return {(stream, category): after[stream][category] - before[stream][category]
+            for stream in STREAMS for category in range(len(apb.STAT_NAMES))
+            if after[stream][category] != before[stream][category]}
+
+
+def accepted_cycle(env, item):
+    return next((a.cycle for a in env.iq.accepted if a.item is item), None)
+
+
+async def poll(env, address, first, done):
+    """Reads address back to back, the first access phase starting in cycle
+    first, until done(start) holds for the start of the last read. Returns
+    (first access cycle, data, slverr) of every read."""
+    reads = []
+    setup = first - 1
+    while True:
+        result = await env.apb.read_at(address, setup)
+        setup = None
+        start = result.cycle - result.waits
+        reads.append((start, result.data, result.slverr))
+        if done(start):
+            return reads
+
+
+def judge(reads, old, new, earliest, latest, what):
+    """Reads starting before earliest must return old, and reads from latest
+    on new. Between the two either value is allowed, but never old after new.
+    latest None leaves the window open to the last read."""
+    cases = []
+    new_at = None
+    for start, data, slverr in reads:
+        label = f"{what}: read starting in cycle {start}"
+        if slverr:
+            cases.append(f"{label}: PSLVERR set")
+        if data not in (old, new):
+            cases.append(f"{label}: {data}, expected {old} (old) or {new} (new)")
+        elif start < earliest and data != old:
+            cases.append(f"{label}: {data}, expected {old}, since the count includes the "
+                         f"event only from cycle {earliest}")
+        elif latest is not None and start >= latest and data != new:
+            cases.append(f"{label}: {data}, expected {new}, since the count includes the "
+                         f"event from cycle {latest}")
+        elif data == old and new_at is not None:
+            cases.append(f"{label}: old value {old} after the new value {new} was read "
+                         f"in cycle {new_at}")
+        if data == new and new_at is None:
+            new_at = start
+    return cases
+
+
+def first_new(reads, new, origin):
+    return next((start - origin for start, data, _ in reads if data == new), None)
+
+
+def missing_offsets(offsets, low, high, what):
+    missing = sorted(set(range(low, high + 1)) - set(offsets))
+    if missing:
+        return [f"{what}: no read started at offsets {missing} from the transfer "
+                f"(range {low} to {high})"]
+    return []
+
+
+async def unmarked_event(env, checker, rng, phase):
+    """One unmarked beat outside a section, with reads of ERR_UNMARKED every
+    second cycle around it. Returns the cases and the read offsets from the
+    transfer."""
+    await env.drain()
+    before = model_errors(checker)
+    beat = unmarked_beats(rng, 1)[0]
+    beat.gap = BEAT_LEAD
+    env.iq.push(beat)
+    planned = env.cycle + 1 + BEAT_LEAD
+
+    def done(start):
+        cycle = accepted_cycle(env, beat)
+        return cycle is not None and start >= cycle + ERROR_INCLUDED + LATE
+
+    address = apb.ERROR_COUNTERS["unmarked"]
+    reads = await poll(env, address, planned - EARLY + phase, done)
+    await env.drain()
+    delta = error_delta(before, model_errors(checker))
+    if delta != {"unmarked": 1}:
+        raise AssertionError(f"stimulus gives model error counts {delta}")
+    old = before["unmarked"]
+    new = old + 1
+    transfer = accepted_cycle(env, beat)
+    included = transfer + ERROR_INCLUDED
+    what = f"ERR_UNMARKED, beat taken in cycle {transfer}"
+    env.dut._log.info(f"{what}: first new value read at offset "
+                      f"{first_new(reads, new, transfer)}")
+    cases = judge(reads, old, new, included, included, what)
+    last = await env.apb.read(address)
+    cases += judge([(last.cycle, last.data, last.slverr)], old, new, included, included,
+                   what + ", read after drain")
+    return cases, [start - transfer for start, _, _ in reads]
+
+
+async def orphan_event(env, checker, rng, maker, phase):
+    """A marked beat whose descriptor was lost meets the next section's
+    descriptor. The error is not counted before the third cycle after the
+    transfer, and later reads may return either count until the new one is
+    read."""
+    await env.drain()
+    before = model_errors(checker)
+    lost = maker.make(TIMING_STREAM, [traffic.low_level_prb(rng, 7)], mask=0x02)
+    kept = maker.make(TIMING_STREAM, [traffic.low_level_prb(rng, 7)], mask=0x02)
+    env.desc.push(kept.desc_item())
+    lost.beats[0].gap = BEAT_LEAD
+    env.iq.extend(lost.beats)
+    env.iq.extend(kept.beats)
+    planned = env.cycle + 1 + BEAT_LEAD
+    marked = lost.beats[0]
+
+    def done(start):
+        cycle = accepted_cycle(env, marked)
+        return cycle is not None and start >= cycle + ERROR_INCLUDED + 2 * LATE
+
+    address = apb.ERROR_COUNTERS["orphan_sec"]
+    reads = await poll(env, address, planned - EARLY + phase, done)
+    await env.drain()
+    delta = error_delta(before, model_errors(checker))
+    if delta != {"orphan_sec": 1}:
+        raise AssertionError(f"stimulus gives model error counts {delta}")
+    old = before["orphan_sec"]
+    new = old + 1
+    transfer = accepted_cycle(env, marked)
+    earliest = transfer + ERROR_INCLUDED
+    what = f"ERR_ORPHAN_SEC, marked beat taken in cycle {transfer}"
+    env.dut._log.info(f"{what}: first new value read at offset "
+                      f"{first_new(reads, new, transfer)}")
+    last = await env.apb.read(address)
+    offsets = [start - transfer for start, _, _ in reads]
+    reads.append((last.cycle, last.data, last.slverr))
+    return judge(reads, old, new, earliest, last.cycle, what), offsets
+
+
+async def stat_event(env, checker, rng, maker, phase):
+    """A one-PRB BFP section, with reads of its statistics counter every third
+    cycle from before its last beat to after the count includes it."""
+    await env.drain()
+    before = model_stats(checker)
+    section = maker.make(TIMING_STREAM, [traffic.low_level_prb(rng, 7)], mask=0x02)
+    section.beats[0].gap = BEAT_LEAD
+    results = len(env.checks.results)
+    env.send(section)
+    planned = env.cycle + 2 + BEAT_LEAD
+    last_beat = section.beats[-1]
+
+    def check_cycle():
+        return env.checks.results[results].cycle if len(env.checks.results) > results else None
+
+    def done(start):
+        cycle = check_cycle()
+        return cycle is not None and start >= cycle + STAT_INCLUDED + LATE
+
+    address = apb.stat_addr(TIMING_STREAM, fhc_model.CAT_BFP)
+    reads = await poll(env, address, planned - EARLY + phase, done)
+    await env.drain()
+    delta = stat_delta(before, model_stats(checker))
+    if delta != {(TIMING_STREAM, fhc_model.CAT_BFP): 1}:
+        raise AssertionError(f"stimulus gives model statistics changes {delta}")
+    old = before[TIMING_STREAM][fhc_model.CAT_BFP]
+    new = old + 1
+    transfer = accepted_cycle(env, last_beat)
+    included = check_cycle() + STAT_INCLUDED
+    what = (f"STAT_BFP[{TIMING_STREAM}], last beat taken in cycle {transfer}, check "
+            f"result in cycle {check_cycle()}")
+    env.dut._log.info(f"{what}: first new value read at offset "
+                      f"{first_new(reads, new, transfer)}")
+    cases = judge(reads, old, new, included, included, what)
+    last = await env.apb.read(address)
+    cases += judge([(last.cycle - last.waits, last.data, last.slverr)], old, new, included,
+                   included, what + ", read after drain")
+    return cases, [start - transfer for start, _, _ in reads], included - transfer
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_counter_read_timing(dut):
+    """Reads of an error counter and a statistics counter placed at every
+    cycle around their event return the count that the counter rules give for
+    the first cycle of their access phase."""
+    env, checker = await start_env(dut)
+    rng = np.random.default_rng(105)
+    maker = SectionMaker()
+    cases = []
+
+    # ERR_UNMARKED, exact from the third cycle after the transfer
+    offsets = []
+    for phase in range(2):
+        found, placed = await unmarked_event(env, checker, rng, phase)
+        cases += found
+        offsets += placed
+    cases += missing_offsets(offsets, -EARLY, ERROR_INCLUDED + LATE, "ERR_UNMARKED")
+
+    # ERR_ORPHAN_SEC, old before the third cycle and at most one change after
+    offsets = []
+    for phase in range(2):
+        found, placed = await orphan_event(env, checker, rng, maker, phase)
+        cases += found
+        offsets += placed
+    cases += missing_offsets(offsets, -EARLY, ERROR_INCLUDED + LATE, "ERR_ORPHAN_SEC")
+
+    # STAT_BFP, exact from the third cycle after the check result
+    offsets = []
+    bounds = []
+    for phase in range(3):
+        found, placed, included = await stat_event(env, checker, rng, maker, phase)
+        cases += found
+        offsets += placed
+        bounds.append(included)
+    cases += missing_offsets(offsets, -EARLY, min(bounds) + LATE, f"STAT_BFP[{TIMING_STREAM}]")
+
+    cases += checker.compare()
+    cases += await checker.compare_registers()
+    fail_on(cases, "counter reads around their events")
     env.assert_clean()
