@@ -5,7 +5,8 @@
 module fhc_counter_check #(
     parameter int unsigned COUNTER_W   = 32,
     parameter int unsigned INCREMENT_W = 1,
-    parameter int unsigned QUIET       = 0
+    parameter int unsigned QUIET       = 0,
+    parameter bit          EXACT       = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +64,9 @@ module fhc_counter_check #(
     end
   end
 
-  // Old and new value of the capture cycle, either of which a read may return
+  // Old and new value of the capture cycle. A read may return either, or
+  // only the old one when EXACT is set, because the increment is then given
+  // in the cycle before the count includes it.
   logic                 armed_q;
   logic [COUNTER_W-1:0] old_q;
   logic [COUNTER_W-1:0] new_q;
@@ -106,7 +109,7 @@ module fhc_counter_check #(
 
   a_count_read :
   assert property (@(posedge clk)
-    !rst_n || !checks_on || !checked || data == read_old || data == read_new)
+    !rst_n || !checks_on || !checked || data == read_old || (!EXACT && data == read_new))
   else $error("counter read %0d, expected %0d or %0d", data, read_old, read_new);
 
 endmodule
