@@ -22,7 +22,9 @@ resets, of one to five cycles, to soak them as well.
 Suites live in ``dv/tests`` and are run by ``dv/run_tests.py``. Top-level
 tests end with a replay of every accepted transfer into the model, which
 checks each packet byte, each inline check result, the error counters and
-the statistics.
+the statistics. In ``top_regs`` a bound checker also compares every
+statistics read with the number of check results of its counter that came
+at least three cycles before the first cycle of the read's access phase.
 
 2 Features and tests
 ====================
@@ -64,6 +66,9 @@ exercise it.
    * - Register map, strobes, counters and interrupt
      - top_regs, unit
      - ``test_registers``, ``test_stats``, ``unit/regs``
+   * - Cycle from which a counter read includes its event
+     - top_regs
+     - ``test_registers``
    * - Boundary cases: sequence wrap, PRB limit, QAM widths, full queues,
        resets during zero fill and discard, register writes at a section
        start
