@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from .txw_model import (CLOSE_ADVANCE, CLASS_CFG, CTRL, CTRL_FLUSH, CTRL_RESYNC,
-                        FRAME_OFFSET, OPEN_ADVANCE, PPS_DELAY,
+                        FRAME_OFFSET, OPEN_ADVANCE, PPS_DELAY, PPS_TOLERANCE,
                         PpsEdge, RegisterWrite, ReleaseBeat, ResetSpan, TxwConfig,
                         TxwRegisters, TxwRequest, TxwScoreboard, TxwTimeModel,
                         class_reg, detect_pps_edges, register_map, request_for_time)
@@ -199,6 +199,95 @@ def test_holdover_race_goes_to_alignment():
     edges = [PpsEdge(100, 1), PpsEdge(entry - 6 + 1, 2)]
     model, _ = time_model(cfg, edges, end=entry + 1_000)
     assert model.holdovers == [[entry, entry + 1]]
+
+
+def first_holdover(alignment, second, tolerance_at):
+    """Holdover cycle by the rule, cycle by cycle."""
+    cycle = alignment + 1
+    while cycle - alignment <= second + tolerance_at(cycle - 2):
+        cycle += 1
+    return cycle
+
+
+def test_holdover_tolerance_lowered_late():
+    cfg = SCALED
+    align = 106
+    effect = align + cfg.second + 100
+    writes = [RegisterWrite(0, PPS_TOLERANCE, 300), RegisterWrite(effect, PPS_TOLERANCE, 1)]
+    model, _ = time_model(cfg, [PpsEdge(100, 1)], writes, end=align + 2 * cfg.second)
+    entry = first_holdover(align, cfg.second, lambda cycle: 300 if cycle < effect else 1)
+    assert entry == effect + 2
+    assert model.holdover_cycle(align) == entry
+    assert model.holdovers == [[entry, None]]
+    assert not model.holdover(entry - 1) and model.holdover(entry)
+
+    # The value in force one second after the alignment would place it here
+    assert entry != align + cfg.second + 300 + 1
+
+
+def test_holdover_tolerance_raised_around_entry():
+    cfg = SCALED
+    align = 106
+    base = align + cfg.second
+    for effect in range(base - 3, base + 6):
+        writes = [RegisterWrite(effect, PPS_TOLERANCE, 10)]
+        model, _ = time_model(cfg, [PpsEdge(100, 1)], writes, end=base + 5_000)
+        entry = first_holdover(align, cfg.second, lambda cycle: 1 if cycle < effect else 10)
+        assert entry == (base + 2 if effect > base else base + 11)
+        assert model.holdovers == [[entry, None]]
+
+
+def test_holdover_stays_after_tolerance_raised():
+    cfg = SCALED
+    align = 106
+    entry = align + cfg.second + 2
+    writes = [RegisterWrite(entry + 1, PPS_TOLERANCE, 1_000)]
+    late = PpsEdge(align + cfg.second + 1_500 - 6, 2)
+    model, _ = time_model(cfg, [PpsEdge(100, 1), late], writes, end=late.edge + 1_000)
+    assert model.holdovers == [[entry, late.edge + 6]]
+    assert model.holdover(entry + 1_100) and not model.holdover(late.edge + 6)
+    assert model.alignments[1].kind == "jump" and model.alignments[1].error == 1_500
+
+
+def test_holdover_tolerance_random_writes():
+    cfg = SCALED
+    rng = np.random.default_rng(7)
+    align = 106
+    base = align + cfg.second
+    for _ in range(200):
+        count = int(rng.integers(1, 5))
+        cycles = sorted(int(c) for c in rng.integers(base - 40, base + 60, count))
+        values = [int(v) for v in rng.integers(0, 50, count)]
+        writes = [RegisterWrite(c, PPS_TOLERANCE, v) for c, v in zip(cycles, values)]
+
+        def tolerance_at(cycle):
+            value = 1
+            for write in writes:
+                if write.cycle <= cycle:
+                    value = write.data
+            return value
+
+        model, _ = time_model(cfg, [PpsEdge(100, 1)], writes, end=base + 1_000)
+        entry = first_holdover(align, cfg.second, tolerance_at)
+        assert model.holdovers == [[entry, None]]
+
+
+def test_guarded_tolerance_splits_alignment_and_holdover():
+    cfg = SCALED
+    align = 106
+    base = align + cfg.second
+    edges = [PpsEdge(100, 1), PpsEdge(base + 5 - 6, 2)]
+    for effect, entered in ((base, False), (base + 1, True)):
+        writes = [RegisterWrite(effect, PPS_TOLERANCE, 10)]
+        model, registers = time_model(cfg, edges, writes, end=base + 1_000)
+        moved = TxwRegisters(cfg, [RegisterWrite(base + 6, PPS_TOLERANCE, 10)], BOOT)
+        other = TxwTimeModel(cfg, registers, edges, base + 1_000, settings=moved)
+        assert model.holdovers == other.holdovers
+        assert model.holdovers == ([[base + 2, base + 5]] if entered else [])
+        assert model.alignments[1].kind == "absorb" and model.alignments[1].error == 5
+        assert other.alignments[1].kind == "jump" and other.alignments[1].error == 5
+        assert model.time_jumps == [] and other.time_jumps == [base + 5]
+        assert model.now(base + 5) == other.now(base + 5) + 5
 
 
 def test_restarted_countdown():

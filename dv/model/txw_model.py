@@ -607,11 +607,18 @@ class TxwTimeModel:
 
     Cycle n is the clock cycle that starts at rising edge n. The model gives,
     for every cycle, LOCKED, now and HOLDOVER, and lists the alignment
-    cycles, time jumps, flush cycles and holdover entries."""
+    cycles, time jumps, flush cycles and holdover entries.
 
-    def __init__(self, cfg, registers, edges, end):
+    The alignments take PPS_DELAY, FRAME_OFFSET and PPS_TOLERANCE from
+    settings, which defaults to registers. A test passes another register
+    set to take a write in the guarded cycles of an edge with its other
+    value, while the holdover decisions keep the PPS_TOLERANCE of
+    registers."""
+
+    def __init__(self, cfg, registers, edges, end, settings=None):
         self.cfg = cfg
         self.registers = registers
+        self.settings = registers if settings is None else settings
         self.end = end
         self.edges = sorted(edges, key=lambda item: item.edge)
         self.segments = []
@@ -633,7 +640,7 @@ class TxwTimeModel:
         registers = self.registers
         pending = []
         for edge in self.edges:
-            delay = registers.value("pps_delay", edge.edge)
+            delay = self.settings.value("pps_delay", edge.edge)
             cycle = edge.edge + cfg.pps_latency + delay
             pending.append((edge, cycle))
         kept = []
@@ -690,19 +697,31 @@ class TxwTimeModel:
         self._in_holdover = False
         self._last_alignment = None
 
+    def holdover_cycle(self, alignment):
+        """First cycle c after an alignment cycle whose distance from it
+        exceeds one second plus the PPS_TOLERANCE in force in cycle c - 2."""
+        limit = alignment + self.cfg.second
+        tolerance = self.registers.timeline("pps_tolerance")
+        starts = tolerance.starts
+        for index, value in enumerate(tolerance.values):
+            first = max(starts[index], alignment - 1) + 2
+            last = starts[index + 1] + 1 if index + 1 < len(starts) else NEVER
+            cycle = max(first, limit + value + 1)
+            if cycle <= last:
+                return cycle
+        return NEVER
+
     def _check_holdover(self, cycle, aligning):
         if not self._locked or self._in_holdover or self._last_alignment is None:
             return
-        tolerance = self.registers.value("pps_tolerance",
-                                         self._last_alignment + self.cfg.second)
-        entry = self._last_alignment + self.cfg.second + tolerance + 1
+        entry = self.holdover_cycle(self._last_alignment)
         if entry < cycle or (entry == cycle and not aligning):
             self.holdovers.append([entry, None])
             self._in_holdover = True
 
     def _align(self, cycle, edge):
         cfg = self.cfg
-        offset = self.registers.value("frame_offset", cycle)
+        offset = self.settings.value("frame_offset", cycle)
         frame = cfg.frame_start(edge.seconds, offset)
         loaded = frame * cfg.frame
         if not self._locked:
@@ -712,7 +731,7 @@ class TxwTimeModel:
         else:
             running = (self._segment.origin + cycle - self._segment.start) % cfg.period
             error = cfg.fold(running - loaded)
-            tolerance = self.registers.value("pps_tolerance", cycle)
+            tolerance = self.settings.value("pps_tolerance", cycle)
             if abs(error) <= tolerance:
                 kind = "absorb"
             else:
