@@ -103,11 +103,13 @@ async def read_timer(env, trial, cleared):
 
 
 def model_with(env, trial, cycle):
-    """Time model of the run with the trial's write moved to another cycle."""
+    """Time model of the run with the trial's write moved to another cycle
+    for the alignments. The holdover keeps the write as it was made."""
     writes = list(env.writes)
     writes[trial.write] = replace(writes[trial.write], cycle=cycle)
-    registers = TxwRegisters(CFG, writes, env.resets)
-    return TxwTimeModel(CFG, registers, env.edges(), trial.end)
+    settings = TxwRegisters(CFG, writes, env.resets)
+    registers = TxwRegisters(CFG, env.writes, env.resets)
+    return TxwTimeModel(CFG, registers, env.edges(), trial.end, settings=settings)
 
 
 def expected_status(model, cleared, cycle):
@@ -182,7 +184,7 @@ async def run_trial(env, register, phase, holdover, offset):
     await env.until(reference + 1)
 
     # Missed edge. The tolerance for E is written after the holdover cycle,
-    # because which cycle's PPS_TOLERANCE places that cycle is not specified.
+    # so that it leaves the holdover cycle where ENTRY_TOLERANCE puts it.
     if holdover:
         await env.until(reference + SECOND + ENTRY_TOLERANCE + 3)
     await read_timer(env, trial, cleared)
