@@ -84,6 +84,21 @@ exercise it.
      - txw_scaled
      - ``test_txw_pps_guard``: ``test_delay_sweep``,
        ``test_frame_offset_sweep``, ``test_tolerance_sweep``
+   * - PPS_TOLERANCE widened from 1 to 10 in each cycle from R + S - 3 to
+       R + S + 5, where R is the last alignment cycle, S a second and
+       R + S + 5 the alignment cycle of an edge with a phase error of 5.
+       HOLDOVER, MISSING_PPS and irq must follow the write as it was made
+       (scheduler specification, Section 4.4), and the alignment either
+       value as a whole
+     - txw_scaled
+     - ``test_txw_holdover_tolerance``: ``test_tolerance_at_holdover_edge``
+   * - PPS_TOLERANCE lowered from 300 to 1 in cycle R + S + 100 with no
+       edge. HOLDOVER and MISSING_PPS must be set in the second cycle after
+       the write's effect cycle, and a write that raises the tolerance to
+       1,000 after that cycle must leave HOLDOVER set and raise no second
+       MISSING_PPS
+     - txw_scaled
+     - ``test_txw_holdover_tolerance``: ``test_tolerance_lowered_late``
    * - ``tai_seconds`` changing in each cycle from E - 6 to E + 9, inside,
        on and outside its hold window
      - txw_scaled
