@@ -35,18 +35,50 @@ module fhc_ru_ul_port
   localparam int unsigned ADDR_W  = $clog2(DEPTH);
   localparam int unsigned COUNT_W = ADDR_W + 1;
 
-  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+  localparam logic [COUNT_W-1:0] FULL_COUNT   = COUNT_W'(DEPTH);
+  localparam logic [COUNT_W-1:0] ALMOST_COUNT = COUNT_W'(DEPTH - 1);
   // verilog_format: on
 
   // ===========================================================================
-  // Input skid buffer
+  // Port occupancy
+  // ===========================================================================
+
+  // held_q counts every beat in the port, from the input register to the
+  // head. The RAM holds at most DEPTH beats less the ones held elsewhere, so
+  // a write never finds it full and the input needs no skid buffer.
+  logic               ready_q;
+  logic [COUNT_W-1:0] held_q;
+  logic               accept;
+
+  assign accept = s_tvalid & ready_q;
+
+  // The ready flop resets low and rises at the first edge after release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      held_q  <= '0;
+    end else begin
+      ready_q <= pop || (accept ? (held_q != ALMOST_COUNT) : (held_q != FULL_COUNT));
+      case ({
+        accept, pop
+      })
+        2'b10:   held_q <= held_q + 1'b1;
+        2'b01:   held_q <= held_q - 1'b1;
+        default: held_q <= held_q;
+      endcase
+    end
+  end
+
+  assign s_tready = ready_q;
+
+  // ===========================================================================
+  // Input register
   // ===========================================================================
 
   ru_src_user_t user_in;
   beat_t        beat_in;
-  beat_t        skid_beat;
-  logic         skid_valid;
-  logic         ram_room;
+  beat_t        in_beat_q;
+  logic         in_valid_q;
 
   assign user_in = ru_src_user_t'(s_tuser);
 
@@ -58,18 +90,19 @@ module fhc_ru_ul_port
     beat_in.last       = s_tlast;
   end
 
-  fhc_skid #(
-      .data_t(beat_t)
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_tvalid),
-      .in_ready (s_tready),
-      .in_data  (beat_in),
-      .out_valid(skid_valid),
-      .out_ready(ram_room),
-      .out_data (skid_beat)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      in_beat_q <= beat_in;
+    end
+  end
 
   // ===========================================================================
   // Beat RAM
@@ -82,10 +115,7 @@ module fhc_ru_ul_port
   logic               read;
   logic [ BEAT_W-1:0] read_data;
 
-  // A slot freed by this cycle's read is written from the next cycle on, so
-  // that a read and a write never meet at one address.
-  assign ram_room = (ram_count_q != FULL_COUNT);
-  assign write    = skid_valid & ram_room;
+  assign write = in_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +147,7 @@ module fhc_ru_ul_port
       .rst_n  (rst_n),
       .wr_en  (write),
       .wr_addr(write_addr_q),
-      .wr_data(skid_beat),
+      .wr_data(in_beat_q),
       .rd_en  (read),
       .rd_addr(read_addr_q),
       .rd_data(read_data)
@@ -174,7 +204,7 @@ module fhc_ru_ul_port
 
   assign head_valid = head_valid_q;
   assign head       = head_q;
-  assign busy       = skid_valid | (ram_count_q != '0) | read_pending_q | head_valid_q;
+  assign busy       = held_q != '0;
 
   // ===========================================================================
   // Assertions
@@ -182,8 +212,8 @@ module fhc_ru_ul_port
 
 `ifndef SYNTHESIS
   initial begin
-    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
-    else $fatal(1, "source FIFO depth must be a power of two");
+    assert (DEPTH >= 8 && (DEPTH & (DEPTH - 1)) == 0)
+    else $fatal(1, "source FIFO depth must be a power of two, 8 or more");
   end
 
   bit checks_on;
@@ -195,6 +225,12 @@ module fhc_ru_ul_port
       checks_on <= 1'b1;
     end
   end
+
+  logic [COUNT_W+1:0] stage_sum;
+
+  assign stage_sum = (COUNT_W + 2)'(in_valid_q) + (COUNT_W + 2)'(ram_count_q)
+                     + (COUNT_W + 2)'(read_pending_q) + (COUNT_W + 2)'(head_valid_q)
+                     + (COUNT_W + 2)'(next_valid_q);
 
   a_pop_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) pop |-> head_valid_q)
@@ -209,9 +245,21 @@ module fhc_ru_ul_port
     read_pending_q |-> !(head_valid_q && next_valid_q && !pop))
   else $error("RAM read data with no free head register");
 
-  a_ram_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ram_count_q <= FULL_COUNT)
-  else $error("source FIFO count out of range");
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) held_q <= FULL_COUNT)
+  else $error("source port holds more than its depth");
+
+  a_held_stages :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    stage_sum == (COUNT_W + 2)'(held_q))
+  else $error("source port count disagrees with its stages");
+
+  // The first edge after release raises TREADY, so the rule is checked from
+  // the edge after it
+  a_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    1'b1 |=> s_tready == (held_q != FULL_COUNT))
+  else $error("source TREADY disagrees with the port's capacity");
 
   a_ram_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) write |-> ram_count_q < FULL_COUNT)
