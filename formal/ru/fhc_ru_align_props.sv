@@ -533,7 +533,7 @@ module fhc_ru_align_props
                   && 32'(watch_beats_q) == 4);
 
   c_fifo_full :
-  cover property (@(posedge clk) rst_n && 32'(g_source[0].u_port.ram_count_q) == FIFO_DEPTH
+  cover property (@(posedge clk) rst_n && 32'(g_source[0].u_port.held_q) == FIFO_DEPTH
                   && !s_axis_src_tready[0]);
 
   c_credits_out :

@@ -21,8 +21,7 @@ module fhc_ru_port_props
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned INSIDE_W  = $clog2(FIFO_DEPTH + 5);
-  localparam int unsigned PORT_HOLD = FIFO_DEPTH + 4;
+  localparam int unsigned INSIDE_W = $clog2(FIFO_DEPTH + 1);
   // verilog_format: on
 
   // Sample data plays no part in the FIFO's control, so the beat carries one
@@ -39,9 +38,11 @@ module fhc_ru_port_props
   // ===========================================================================
 
   logic rst_n = 1'b0;
+  logic settled_q = 1'b0;
 
   always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
+    rst_n     <= 1'b1;
+    settled_q <= rst_n;
   end
 
   // ===========================================================================
@@ -108,7 +109,11 @@ module fhc_ru_port_props
   assert property (@(posedge clk) !rst_n || !u_port.read || u_port.ram_count_q != '0);
 
   a_port_hold :
-  assert property (@(posedge clk) !rst_n || 32'(inside_q) <= PORT_HOLD);
+  assert property (@(posedge clk) !rst_n || 32'(inside_q) <= FIFO_DEPTH);
+
+  // TREADY rises at the first edge after release and then follows the count
+  a_ready_rule :
+  assert property (@(posedge clk) !settled_q || s_tready == (32'(inside_q) < FIFO_DEPTH));
 
   a_head_valid :
   assert property (@(posedge clk) !rst_n || !head_valid || inside_q != '0);
@@ -118,10 +123,20 @@ module fhc_ru_port_props
   // ===========================================================================
 
   c_full :
-  cover property (@(posedge clk) rst_n && 32'(inside_q) == PORT_HOLD && s_tvalid && !s_tready);
+  cover property (@(posedge clk) rst_n && 32'(inside_q) == FIFO_DEPTH && s_tvalid && !s_tready);
 
-  c_ram_full_write :
-  cover property (@(posedge clk) rst_n && 32'(u_port.ram_count_q) == FIFO_DEPTH - 1 && u_port.write
+  // A pop from a full port is followed by an accept in the next cycle
+  logic full_pop_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    full_pop_q <= rst_n && 32'(inside_q) == FIFO_DEPTH && pop;
+  end
+
+  c_full_refill :
+  cover property (@(posedge clk) rst_n && full_pop_q && accept);
+
+  c_ram_deepest_write :
+  cover property (@(posedge clk) rst_n && 32'(u_port.ram_count_q) == FIFO_DEPTH - 3 && u_port.write
                   && !u_port.read);
 
 endmodule

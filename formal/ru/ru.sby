@@ -49,7 +49,7 @@ unpack_bytes: read_slang -G FULL_BEATS=1 fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv f
 unpack_credits: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ru_unpack_window.sv fhc_ru_unpack.sv fhc_ru_unpack_props.sv --top fhc_ru_unpack_props
 unpack_cover: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ru_unpack_window.sv fhc_ru_unpack.sv fhc_ru_unpack_props.sv --top fhc_ru_unpack_props
 align: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_fifo.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc_ru_ul_align.sv fhc_ru_align_props.sv --top fhc_ru_align_props
-port: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc_ru_port_props.sv --top fhc_ru_port_props
+port: read_slang fhc_ru_pkg.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc_ru_port_props.sv --top fhc_ru_port_props
 unpack: prep -top fhc_ru_unpack_props
 align: prep -top fhc_ru_align_props
 port: prep -top fhc_ru_port_props
