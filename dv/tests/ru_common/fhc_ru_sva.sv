@@ -70,7 +70,6 @@ module fhc_ru_sva
 
   // verilog_format: off
   localparam int unsigned FIFO_DEPTH = CFG.src_fifo_depth;
-  localparam int unsigned PORT_HOLD  = FIFO_DEPTH + 4;
   localparam int unsigned ADDR_W     = $clog2(FIFO_DEPTH);
 
   localparam logic [MAX_SOURCES-1:0] SOURCE_MASK = MAX_SOURCES'((1 << SOURCES) - 1);
@@ -532,7 +531,7 @@ module fhc_ru_sva
     fifo_ok = 1'b1;
     for (int s = 0; s < SOURCES; s++) begin
       if ((ram_write[s] && 32'(ram_count[s]) >= FIFO_DEPTH) || (ram_read[s] && ram_count[s] == '0)
-          || inside_q[s] > PORT_HOLD) begin
+          || inside_q[s] > FIFO_DEPTH) begin
         fifo_ok = 1'b0;
       end
     end
@@ -541,6 +540,28 @@ module fhc_ru_sva
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fifo_ok)
   else $error("source FIFO written while full, read while empty or over its capacity");
+
+  // TREADY rises at the first edge after release, so its rule holds from the
+  // edge after that
+  logic               ready_on_q;
+  logic [SOURCES-1:0] ready_rule;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_on_q <= 1'b0;
+    end else begin
+      ready_on_q <= 1'b1;
+    end
+  end
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_ready_rule
+    assign ready_rule[source] = s_axis_src_tready[source] == (inside_q[source] < FIFO_DEPTH);
+  end
+
+  a_src_ready_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ready_on_q |-> &ready_rule)
+  else $error("source TREADY %b disagrees with the capacity of %0d beats", s_axis_src_tready,
+              FIFO_DEPTH);
 
   a_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (pop & ~head_valid) == '0)
