@@ -99,6 +99,19 @@ package fhc_ru_pkg;
       window_reset: 64
   };
 
+  // Medium size: three sources on 64-word register files, both enables
+  // cleared at reset
+  localparam fhc_ru_cfg_t FHC_RU_CFG_MEDIUM = '{
+      sources: 3,
+      src_fifo_depth: 64,
+      desc_depth: 6,
+      prb_limit: 273,
+      counter_w: 16,
+      dl_enable_reset: 0,
+      ul_enable_reset: 0,
+      window_reset: 300
+  };
+
   // ===========================================================================
   // Port layouts
   // ===========================================================================
