@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Each block has its own top, file list and constraints. Targets that take
-# one block use TOP (make synth TOP=fhc_txw_top); lint and elab take all.
+# one block use TOP (make synth TOP=fhc_txw_top); lint and elab take all,
+# and the wrappers too.
 BLOCKS               := fhc_top fhc_txw_top fhc_bfw_top fhc_ru_top
 RTL_LIST_fhc_top     := rtl/fhc.f
 RTL_LIST_fhc_txw_top := rtl/fhc_txw.f
@@ -17,6 +18,11 @@ SDC_fhc_ru_top       := syn/fhc_ru_top.sdc
 # The applicator's layout top: the reduced size in a wrapper of the same ports
 RTL_LIST_fhc_bfw_small := syn/fhc_bfw_small.f
 SDC_fhc_bfw_small      := syn/fhc_bfw_top.sdc
+
+# Wrapper tops of other sizes, of the same ports, that lint and elab also check
+WRAPPERS                := fhc_ru_medium
+RTL_LIST_fhc_ru_medium  := syn/fhc_ru_medium.f
+SDC_fhc_ru_medium       := syn/fhc_ru_top.sdc
 
 TOP      ?= fhc_top
 RTL_LIST ?= $(RTL_LIST_$(TOP))
@@ -54,8 +60,8 @@ all: lint test elab
 
 MACRO_BUILD := -DFHC_RAM_MACROS syn/models/fakeregfile_64x64.sv syn/models/fakeregfile_128x64.sv syn/models/fakeram7_256x256.sv
 
-# Both shipped builds of every block: behavioural RAMs and RAM macros
-lint: $(addprefix lint-,$(BLOCKS))
+# Both shipped builds of every block and wrapper: behavioural RAMs and RAM macros
+lint: $(addprefix lint-,$(BLOCKS) $(WRAPPERS))
 
 lint-%:
 	verilator --lint-only -Wall --top-module $* lint/waivers.vlt -f $(RTL_LIST_$*)
@@ -79,7 +85,7 @@ test-sim:
 # Elaboration
 # =============================================================================
 
-elab: $(addprefix elab-,$(BLOCKS))
+elab: $(addprefix elab-,$(BLOCKS) $(WRAPPERS))
 
 elab-%:
 	$(MAKE) --no-print-directory elab-one TOP=$*
