@@ -61,6 +61,8 @@ class RuConfig:
 RuConfig.DEFAULT = RuConfig()
 RuConfig.SMALL = RuConfig(sources=2, src_fifo_depth=16, desc_depth=4, counter_w=4,
                           window_reset=64)
+RuConfig.MEDIUM = RuConfig(sources=3, src_fifo_depth=64, desc_depth=6, counter_w=16,
+                           dl_enable_reset=0, ul_enable_reset=0, window_reset=300)
 
 
 def source_key(name, source):

@@ -431,6 +431,9 @@ def test_register_values():
     assert default[0x014] == 4 | 128 << 4 | 8 << 16
     assert config_value(RuConfig.SMALL) == 2 | 16 << 4 | 4 << 16
     assert ctrl_reset(RuConfig.SMALL) == 0x0040_0003
+    assert config_value(RuConfig.MEDIUM) == 3 | 64 << 4 | 6 << 16
+    assert ctrl_reset(RuConfig.MEDIUM) == 0x012C_0000
+    assert is_mapped(RuConfig.MEDIUM, 0x294) and not is_mapped(RuConfig.MEDIUM, 0x2A0)
     assert all(is_mapped(RuConfig.DEFAULT, a) for a in DL_COUNTERS.values())
     assert is_mapped(RuConfig.DEFAULT, 0x2B4) and not is_mapped(RuConfig.SMALL, 0x280)
     assert not is_mapped(RuConfig.DEFAULT, 0x258) and not is_mapped(RuConfig.DEFAULT, 0x018)
