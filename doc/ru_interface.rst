@@ -31,8 +31,8 @@ Unit                        Function
                             output credits
 ``fhc_ru_expand``           Field select and expansion of every method
 ``fhc_ru_dl_out``           Output FIFO, TUSER, TLAST and credit return
-``fhc_ru_ul_port``          One a source: skid buffer and a 128-beat FIFO on
-                            register files with a prefetched head
+``fhc_ru_ul_port``          One a source: input register, FIFO on register
+                            files and a prefetched head
 ``fhc_ru_ul_align``         Descriptor queue and checks, pairing of source
                             sections, the window, absence, beat issue
 ``fhc_ru_ul_sum``           Sum of the sources, shift, rounding, saturation,
@@ -372,7 +372,8 @@ old or the new value applies, the order is free.
 4.1 Descriptors
 ---------------
 
-Descriptors wait in a queue of 8, which includes the active one. The
+Descriptors wait in a queue of the configured depth (8 at the shipped
+size, read in CONFIG.DESC_DEPTH), which includes the active one. The
 descriptor at the head of the queue is the active section, and becomes
 active in the cycle after the previous section's last beat is issued. A descriptor is not valid when any of the cases
 below holds:
@@ -399,11 +400,16 @@ Each source port holds up to C beats, where C is the configured FIFO depth
 port has accepted and the combiner has not yet popped or discarded at its
 head counts, wherever it waits in the port. s_axis_src_tready of a source
 is high exactly while its port holds fewer than C beats, so a port from
-which nothing is popped takes exactly C beats. A source may therefore lead
-another by up to C beats (347 ns at one beat a cycle) without
-backpressure, and beyond that is held back by TREADY alone. A beat
-accepted into an empty port is at the head, where the combiner can act on
-it, no later than the fourth cycle after its acceptance.
+which nothing is popped takes exactly C beats. A beat accepted into an
+empty port is at the head, where the combiner can act on it, no later than
+the fourth cycle after its acceptance.
+
+The leading source's port also holds the beats that arrive while the
+lagging source's matching beat reaches its head. With every source
+offering a beat every cycle and m_axis_ul_tready high, a source may
+therefore lead another by up to C - 5 beats (123 beats, 334 ns, at the
+shipped size) without backpressure, and beyond that is held back by
+TREADY alone.
 
 Each source is handled at its FIFO head by the rules below, which apply to
 the active section and the sources of its mask. A source outside the mask,
@@ -525,7 +531,7 @@ was accepted, with m_axis_ul_tready high. The bound applies to beats whose
 issue does not wait for the window, that is while every masked source is
 paired or absent.
 
-Sources skewed by fewer than C beats (Section 4.2) cause no backpressure
+Sources skewed by up to C - 5 beats (Section 4.2) cause no backpressure
 and no absence. A larger skew holds back the leading source by TREADY. A source
 that is later than CTRL.WINDOW counting cycles is absent for that section
 and counted late, so CTRL.WINDOW (reset value 512 cycles, 1.39 us) must
@@ -667,7 +673,9 @@ Offset          Name                 Access  Description
 ----------
 
 The fields of the control and status registers are listed below. Bits not
-listed read as zero and ignore writes.
+listed read as zero and ignore writes. The reset values of CTRL and CONFIG
+are those of the shipped configuration, and Section 8 gives them for the
+other configurations.
 
 ===========  =====  ================  =====  ==================================
 Register     Bits   Field             Reset  Description
@@ -699,8 +707,9 @@ STATUS       24     UL_SATURATED      0      Sticky, write 1 to clear
 IRQ_ENABLE   24:8   ENABLE            0      Enables of STATUS bits 24:8.
                                              Bit 15 is stored and has no
                                              effect
-CONFIG       3:0    SOURCES           N      Configured source count
-CONFIG       15:4   FIFO_DEPTH        128    Source FIFO depth in beats
+CONFIG       3:0    SOURCES           4      Configured source count N
+CONFIG       15:4   FIFO_DEPTH        128    Beats a source port holds, C
+                                             (Section 4.2)
 CONFIG       23:16  DESC_DEPTH        8      Descriptor queue depth
 ===========  =====  ================  =====  ==================================
 
@@ -714,8 +723,8 @@ shows a path idle also shows the sticky bits of its last events.
 DL_IDLE is 1 when no packet is open (a packet whose TLAST has not been
 taken, including a discard), the byte window is empty, and no cut record,
 expanded PRB or output beat is in flight. UL_IDLE is 1 when no descriptor
-is queued, every source skid buffer and FIFO is empty, no discard is under
-way, and no issued or output beat is in flight. DL_IDLE reads 0 from no
+is queued, every source port is empty, no discard is under way, and no
+issued or output beat is in flight. DL_IDLE reads 0 from no
 later than the third cycle after the first beat of a packet is accepted.
 The wait for a first
 packet or a first mark after a reset does not count as busy. Software can
@@ -725,8 +734,8 @@ without losing an accepted section.
 7.3 Counters
 ------------
 
-The counters are 32 bits wide and wrap. Each counts the events below. The
-counter and sticky bit of an event have their final value once STATUS
+The counters are counter_w bits wide (32 at the shipped size, Section 8)
+and wrap. Each counts the events below. The counter and sticky bit of an event have their final value once STATUS
 reads the path idle, and with nothing queued ahead of the event and the
 outputs ready, no later than 64 cycles after the port transfer that
 completes it. UL_LATE and UL_INVALID have no such bound, because their
@@ -773,15 +782,38 @@ are listed below. Elaboration stops on a value outside its range.
 Field            Shipped    Range and use
 ===============  =========  ===================================================
 sources          4          2 to 4. Sets the width of the source ports
-src_fifo_depth   128        Power of two, 8 to 128. Only 128 maps to
-                            register-file macros
+src_fifo_depth   128        Beats a source port holds, C (Section 4.2). Power
+                            of two, 8 to 128. Only 64 and 128 build with
+                            register-file macros (64 or 128 words of 64
+                            bits), the other depths with behavioural RAMs
 desc_depth       8          Descriptor queue depth, 2 to 15
-prb_limit        273        Largest start_prb + prb_count on both paths
+prb_limit        273        Largest start_prb + prb_count on both paths.
+                            Sections 3.5 and 4.1 fix it at 273
 counter_w        32         Counter width, 2 to 32. Only tests change it
 dl_enable_reset  1          Reset value of CTRL.DL_ENABLE
 ul_enable_reset  1          Reset value of CTRL.UL_ENABLE
 window_reset     512        Reset value of CTRL.WINDOW, 1 to 65535
 ===============  =========  ===================================================
 
-A test size, ``FHC_RU_CFG_SMALL``, has two sources, 16-beat FIFOs, a
-descriptor queue of 4, 4-bit counters and a window of 64 cycles.
+The package holds the shipped configuration and two test sizes, which are
+listed below with the reset values of CTRL and CONFIG that follow from
+them. The small size makes the FIFOs and counters short. The medium size
+takes the values that the other two leave out: an odd source count,
+64-word register files, a queue depth that is not a power of two, a
+16-bit counter and both enables cleared at reset. It is built through its
+own top, ``fhc_ru_medium``, which has the ports of ``fhc_ru_top``.
+
+===============  ====================  ==================  ===================
+Field            FHC_RU_CFG_DEFAULT    FHC_RU_CFG_SMALL    FHC_RU_CFG_MEDIUM
+===============  ====================  ==================  ===================
+sources          4                     2                   3
+src_fifo_depth   128                   16                  64
+desc_depth       8                     4                   6
+prb_limit        273                   273                 273
+counter_w        32                    4                   16
+dl_enable_reset  1                     1                   0
+ul_enable_reset  1                     1                   0
+window_reset     512                   64                  300
+CTRL reset       0x02000003            0x00400003          0x012C0000
+CONFIG reset     0x00080804            0x00040102          0x00060403
+===============  ====================  ==================  ===================
