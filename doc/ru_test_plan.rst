@@ -746,11 +746,14 @@ divide by 4 to -32768 and 32767.
 
 The cases below are not tested or are tested only in part.
 
-* Only the shipped configuration and ``FHC_RU_CFG_SMALL`` are built.
-  Three sources, queue depths of 2 and 15, FIFO depths other than 16 and
-  128, counter widths other than 4 and 32, a PRB limit other than 273,
-  enables that reset to 0 and other reset values of CTRL.WINDOW are not
-  simulated, and no build is tried with a value out of range.
+* Only the shipped configuration and ``FHC_RU_CFG_SMALL`` are simulated in
+  full. ``FHC_RU_CFG_MEDIUM`` (three sources, 64-beat FIFOs, a queue of 6,
+  16-bit counters, both enables cleared at reset and a window of 300) is
+  linted, elaborated and synthesized through ``fhc_ru_medium``, and its
+  suite ru_medium checks only the reset values of CTRL and CONFIG and the
+  TREADY outputs after reset. Queue depths of 2 and 15, FIFO depths of 8
+  and 32, other counter widths and a PRB limit other than 273 are not
+  built, and no build is tried with a value out of range.
 * PPROT is driven to 0 in every access.
 * The bound of 4 cycles from a source beat's acceptance to its FIFO head
   (Section 4.2) is not measured at the ports. The uplink model assumes it
