@@ -49,13 +49,15 @@ module fhc_ru_ul_align
   localparam int unsigned HELD_W        = QUEUE_COUNT_W + 1;
   localparam int unsigned CREDIT_W      = $clog2(UL_OUT_SLOTS + 1);
   localparam int unsigned COUNT_W       = WINDOW_W + 1;
+  localparam int unsigned SECOND_GAP    = 4 * CFG.prb_limit + 2;
 
   localparam logic [LIMIT_W-1:0]     PRB_LIMIT    = LIMIT_W'(CFG.prb_limit);
   localparam logic [HELD_W-1:0]      QUEUE_DEPTH  = HELD_W'(CFG.desc_depth);
   localparam logic [CREDIT_W-1:0]    ALL_CREDITS  = CREDIT_W'(UL_OUT_SLOTS);
   localparam logic [SHIFT_W-1:0]     MAX_SHIFT    = SHIFT_W'(2);
   localparam logic [MAX_SOURCES-1:0] SOURCE_MASK  = MAX_SOURCES'((1 << SOURCES) - 1);
-  localparam logic [WINDOW_W-1:0]    COUNT_LIMIT  = '1;
+  localparam logic [COUNT_W-1:0]     COUNT_LIMIT  = '1;
+  localparam logic [COUNT_W-1:0]     EXCESS_FROM  = COUNT_W'(SECOND_GAP - 1);
   // verilog_format: on
 
   // Checks are made on the way into the queue
@@ -224,6 +226,7 @@ module fhc_ru_ul_align
 
   src_state_e [SOURCES-1:0] state_q;
   logic       [SOURCES-1:0] discard_q;
+  logic       [SOURCES-1:0] own_q;
   logic       [SOURCES-1:0] persist_q;
 
   logic       [SOURCES-1:0] paired;
@@ -275,23 +278,32 @@ module fhc_ru_ul_align
   // Window
   // ===========================================================================
 
-  logic [WINDOW_W-1:0] count_q;
-  logic                counting;
-  logic                expire;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] excess_q;
+  logic               counting;
+  logic               expire;
+  logic               second_expiry;
 
-  // The count is compared after its increment, so a window of 0 expires at
-  // the first counting cycle as 1 does. The register is read as it stands,
-  // so a write takes effect in the cycle after it.
-  assign counting = section_on && credit_ok && (block != '0) && (head_valid != '0);
-  assign expire   = counting && (COUNT_W'(count_q) + 1'b1 >= COUNT_W'(window));
+  // Both expiries compare the count after its increment, so a window of 0
+  // acts as 1. The window register is read as it stands, so a write applies
+  // from the next cycle. excess_q runs SECOND_GAP behind the incremented
+  // count, which keeps the window out of an adder on the second threshold.
+  assign counting      = section_on && credit_ok && (block != '0) && (head_valid != '0);
+  assign expire        = counting && ({1'b0, count_q} + 1'b1 >= (COUNT_W + 1)'(window));
+  assign second_expiry = counting && (excess_q != '0) && (excess_q >= COUNT_W'(window));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q <= '0;
+      count_q  <= '0;
+      excess_q <= '0;
     end else if (load || issue_go) begin
-      count_q <= '0;
+      count_q  <= '0;
+      excess_q <= '0;
     end else if (counting && count_q != COUNT_LIMIT) begin
       count_q <= count_q + 1'b1;
+      if (count_q >= EXCESS_FROM) begin
+        excess_q <= excess_q + 1'b1;
+      end
     end
   end
 
@@ -303,7 +315,7 @@ module fhc_ru_ul_align
   logic [SOURCES-1:0] issue_pop;
 
   assign issue_go  = section_on && credit_ok && (block == '0);
-  assign made_late = expire ? (block & ~head_valid) : '0;
+  assign made_late = (expire ? (block & ~head_valid) : '0) | (second_expiry ? block : '0);
   assign issue_pop = issue_go ? contrib : '0;
   assign pop       = issue_pop | discard_pop;
 
@@ -330,6 +342,7 @@ module fhc_ru_ul_align
   for (genvar s = 0; s < SOURCES; s++) begin : g_state
     src_state_e state_next;
     logic       discard_next;
+    logic       own_next;
 
     assign short_end[s] = early_end[s] || (issue_pop[s] && head_last[s] && !final_q);
     assign long_run[s]  = issue_pop[s] && !head_last[s] && final_q;
@@ -360,18 +373,39 @@ module fhc_ru_ul_align
       end
     end
 
+    // An absent source discards the rest of its own section without a count.
+    // That is a section it was paired in, or one whose mark carries the
+    // active ID, up to its TLAST or the next marked beat.
+    always_comb begin
+      own_next = own_q[s];
+      if ((state_q[s] == SRC_IN && made_late[s])
+          || (state_q[s] == SRC_ABSENT && paired[s] && !head_last[s])) begin
+        own_next = 1'b1;
+      end else if (head_valid[s] && (head_mark[s] || (pop[s] && head_last[s]))) begin
+        own_next = 1'b0;
+      end
+
+      if (state_next != SRC_ABSENT) begin
+        own_next = 1'b0;
+      end
+    end
+
+    // The second expiry can make a source absent with a beat at its head, and
+    // that beat ends the persistence at once.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[s]   <= SRC_OUT;
         discard_q[s] <= 1'b0;
+        own_q[s]     <= 1'b0;
         persist_q[s] <= 1'b0;
       end else begin
         state_q[s]   <= state_next;
         discard_q[s] <= discard_next;
-        if (made_late[s]) begin
-          persist_q[s] <= 1'b1;
-        end else if (head_valid[s]) begin
+        own_q[s]     <= own_next;
+        if (head_valid[s]) begin
           persist_q[s] <= 1'b0;
+        end else if (made_late[s]) begin
+          persist_q[s] <= 1'b1;
         end
       end
     end
@@ -391,8 +425,8 @@ module fhc_ru_ul_align
     for (int s = 0; s < SOURCES; s++) begin
       evt_next.lost[s] = state_q[s] == SRC_WAIT && lost_head[s];
       evt_next.stale[s] = state_q[s] == SRC_WAIT && stale_head[s];
-      evt_next.unmarked[s]      = state_q[s] == SRC_WAIT && head_valid[s] && !head_mark[s]
-                                && !discard_q[s];
+      evt_next.unmarked[s]      = (state_q[s] == SRC_WAIT || (state_q[s] == SRC_ABSENT && !own_q[s]))
+                                && head_valid[s] && !head_mark[s] && !discard_q[s];
       evt_next.late[s] = persist_absent[s] || made_late[s];
       evt_next.short_section[s] = short_end[s];
       evt_next.long_section[s] = long_run[s];
@@ -483,12 +517,32 @@ module fhc_ru_ul_align
   else $error("descriptor accepted without room or while disabled");
 
   a_late_has_no_head :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (made_late & head_valid) == '0)
-  else $error("source with a head beat made absent");
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !second_expiry |-> (made_late & head_valid) == '0)
+  else $error("source with a head beat made absent before the second expiry");
 
   a_issue_not_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(issue_go && expire))
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !(issue_go && (expire || second_expiry)))
   else $error("window expired in an issue cycle");
+
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) second_expiry |-> expire)
+  else $error("second expiry before the first");
+
+  a_second_clears_block :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    second_expiry |-> (block & ~made_late) == '0)
+  else $error("source still blocks after the second expiry");
+
+  a_issue_after_second :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) second_expiry |=> issue_go)
+  else $error("no issue in the cycle after the second expiry");
+
+  a_excess_tracks_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    excess_q == ((count_q >= EXCESS_FROM) ? count_q - EXCESS_FROM : '0))
+  else $error("second threshold count out of step with the window count");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !$isunknown(
@@ -511,6 +565,17 @@ module fhc_ru_ul_align
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       (state_q[s] == SRC_IN || state_q[s] == SRC_ENDED) |-> !discard_q[s])
     else $error("source %0d discards inside its own section", s);
+
+    a_own_only_absent :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      own_q[s] |-> state_q[s] == SRC_ABSENT && !discard_q[s])
+    else $error("source %0d discards its own section while not absent", s);
+
+    a_absent_unmarked_counted :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      state_q[s] == SRC_ABSENT && head_valid[s] && !head_mark[s] |-> pop[s]
+        && (evt_next.unmarked[s] != (own_q[s] || discard_q[s])))
+    else $error("source %0d absent discard of an unmarked beat miscounted", s);
   end
 
 `ifdef FHC_ASSUME_AXI_INPUTS
