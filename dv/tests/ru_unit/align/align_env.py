@@ -178,10 +178,11 @@ class AlignEnv:
         self.fifo_depth = int(dut.cfg_fifo_depth.value)
         self.desc_depth = int(dut.cfg_desc_depth.value)
         self.out_slots = int(dut.cfg_out_slots.value)
+        self.prb_limit = int(dut.cfg_prb_limit.value)
         self.src = [StreamDriver(self.rng) for _ in range(self.sources)]
         self.desc = StreamDriver(self.rng)
         self.returner = CreditReturner(self.rng)
-        self.model = AlignModel(self.sources, self.desc_depth, self.out_slots)
+        self.model = AlignModel(self.sources, self.desc_depth, self.out_slots, self.prb_limit)
         self.clear_records()
         self.drive_idle()
         await Timer(1, unit="ns")

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 ID_MOD = 1 << 16
 HALF_ID = 1 << 15
-COUNT_MAX = (1 << 16) - 1
+COUNT_MAX = (1 << 17) - 1
 
 EVENTS = ("lost", "stale", "unmarked", "late", "short", "long")
 
@@ -97,6 +97,7 @@ class Source:
     standing: str = OUTSIDE
     discarding: bool = False   # stale or long discard under way
     persistent: bool = False   # made absent by the window, no beat seen since
+    own: bool = False          # absent, discarding the rest of its own section
 
 
 class AlignModel:
@@ -113,6 +114,7 @@ class AlignModel:
         self.desc_depth = desc_depth
         self.out_slots = out_slots
         self.prb_limit = prb_limit
+        self.second_gap = 4 * prb_limit + 2
         self.reset()
 
     def reset(self):
@@ -172,27 +174,23 @@ class AlignModel:
                 else:
                     gives[s] = True
             elif source.standing == ABSENT:
-                if head is not None:
-                    if head.mark:
-                        source.discarding = False
-                        if head.section_id == desc.section_id:
-                            out.pop |= 1 << s
-                    else:
-                        out.pop |= 1 << s
-                        if head.last:
-                            source.discarding = False
+                self.absent(s, source, head, desc, out)
 
         # issue, or count a blocked cycle
         room = self.credits > 0
         blocked = any(needs)
         issued = live and room and not blocked
         counting = live and room and blocked and any(h is not None for h in heads)
-        if counting and self.count + 1 >= max(window, 1):
-            for s in range(self.sources):
-                if needs[s] and heads[s] is None:
-                    becomes[s] = ABSENT
-                    self.src[s].persistent = True
-                    out.event("late", s)
+        reached = self.count + 1
+        first = counting and reached >= max(window, 1)
+        second = counting and reached >= max(window, 1) + self.second_gap
+        for s in range(self.sources):
+            if needs[s] and ((first and heads[s] is None) or second):
+                if self.src[s].standing == INSIDE:
+                    self.src[s].own = True
+                becomes[s] = ABSENT
+                self.src[s].persistent = True
+                out.event("late", s)
 
         if issued:
             final = self.position == desc.beats - 1
@@ -240,6 +238,23 @@ class AlignModel:
             self.queue.append(accepted)
         self.running = True
         return out
+
+    def absent(self, s, source, head, desc, out):
+        if head is None:
+            return
+        if head.mark:
+            source.discarding = False
+            source.own = False
+            if head.section_id == desc.section_id:
+                out.pop |= 1 << s
+                source.own = not head.last
+            return
+        out.pop |= 1 << s
+        if not source.discarding and not source.own:
+            out.event("unmarked", s)
+        if head.last:
+            source.discarding = False
+            source.own = False
 
     def outside(self, s, source, head, out):
         if source.discarding and head is not None:
@@ -290,3 +305,4 @@ class AlignModel:
         for s, source in enumerate(self.src):
             masked = live and self.active.mask >> s & 1
             source.standing = WAITING if masked else OUTSIDE
+            source.own = False

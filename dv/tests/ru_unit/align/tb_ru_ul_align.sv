@@ -62,7 +62,8 @@ module tb_ru_ul_align
     output logic [7:0] cfg_sources,
     output logic [7:0] cfg_fifo_depth,
     output logic [7:0] cfg_desc_depth,
-    output logic [7:0] cfg_out_slots
+    output logic [7:0] cfg_out_slots,
+    output logic [9:0] cfg_prb_limit
 );
 
   ru_src_beat_t [SOURCES-1:0] head;
@@ -162,5 +163,6 @@ module tb_ru_ul_align
   assign cfg_fifo_depth   = 8'(CFG.src_fifo_depth);
   assign cfg_desc_depth   = 8'(CFG.desc_depth);
   assign cfg_out_slots    = 8'(UL_OUT_SLOTS);
+  assign cfg_prb_limit    = 10'(CFG.prb_limit);
 
 endmodule

@@ -584,6 +584,226 @@ async def test_window_write(dut):
 
 
 # =============================================================================
+# Second expiry
+# =============================================================================
+
+
+def second_gap(env):
+    return 4 * env.prb_limit + 2
+
+
+async def activation(env, item, limit=400):
+    await env.run_until(lambda: env.model.active is item, limit)
+    return env.cycle + 1
+
+
+def late_at(env, source):
+    return [cycle for cycle, s in env.late_cycles if s == source]
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_babbling_source(dut):
+    """A masked source that sends unmarked beats without a pause holds the
+    section until the second expiry, is made absent then, and every beat it
+    discards in the section counts as unmarked."""
+    env = await start_env(dut)
+    env.window = 100
+    rng = env.rng
+    full = all_sources(env)
+    babbler = env.sources - 1
+    junk = env.window + second_gap(env) + 150
+    item = desc(env, 0x0C00, 150, full)
+    send_sections(env, [item], sources=set(range(babbler)))
+    env.send(babbler, unmarked_beats(rng, junk))
+    env.send_desc([Gap(20), item])
+    active = await activation(env, item)
+    await env.run_until_done()
+
+    expect_section(env.sections[0], item, full & ~(1 << babbler))
+    expect_totals(env, late=1, unmarked=junk)
+    late = late_at(env, babbler)
+    waited = late[0] - active + 1
+    threshold = env.window + second_gap(env)
+    assert threshold <= waited <= threshold + 4, f"second expiry {waited} counting cycles in"
+    start = env.sections[0].cycles[0]
+    assert start == late[0] + 1, f"first beat {start - late[0]} cycles after the second expiry"
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_babbling_stale_sections(dut):
+    """Stale sections sent back to back: the second expiry makes the source
+    absent while a stale discard is under way, the discard goes on without
+    an unmarked count, and the next section discards the rest as stale."""
+    env = await start_env(dut)
+    env.window = 64
+    rng = env.rng
+    full = all_sources(env)
+    babbler = env.sources - 1
+    first, second = desc(env, 0x0D00, 2, full), desc(env, 0x0D01, 2, full)
+    length = 40
+    count = (env.window + second_gap(env) + 200) // length
+    stale = []
+    for k in range(count):
+        stale += source_section(rng, 0x0D00 - 1 - k % 30, length)
+    send_sections(env, [first, second], sources=set(range(babbler)))
+    env.send(babbler, stale + source_section(rng, 0x0D01, 4))
+    env.send_desc([Gap(20), first, second])
+    await env.run_until_done()
+
+    expect_section(env.sections[0], first, full & ~(1 << babbler))
+    expect_section(env.sections[1], second, full)
+    expect_totals(env, late=1, stale=count)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_two_largest_stale_pair(dut):
+    """A source late by less than the window that discards two stale sections
+    of the largest size before its own mark still pairs."""
+    env = await start_env(dut)
+    env.window = 100
+    rng = env.rng
+    full = all_sources(env)
+    slow = env.sources - 1
+    largest = 2 * env.prb_limit
+    item = desc(env, 0x0E00, 8, full)
+    send_sections(env, [item], sources=set(range(slow)))
+    env.send_desc([Gap(20), item])
+    active = await activation(env, item)
+    env.send(slow, [Gap(env.window // 2)] + source_section(rng, 0x0DFE, largest)
+             + source_section(rng, 0x0DFF, largest) + source_section(rng, 0x0E00, item.beats))
+    await env.run_until_done()
+
+    expect_section(env.sections[0], item, full)
+    expect_totals(env, stale=2)
+    waited = env.sections[0].cycles[0] - active
+    dut._log.info("paired after two largest stale sections, first beat %d cycles in", waited)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_mark_at_second_expiry(dut):
+    """Unmarked beats, then the source's own section, with the mark reaching
+    the head around the second expiry: the source pairs while its mark is at
+    its head no later than the expiry cycle, and is absent after it, with
+    its own section discarded without an unmarked count. The source's own
+    section is 2 beats, so that the absent source clears it and the junk
+    left at the expiry within the 32-beat section."""
+    env = await start_env(dut)
+    env.window = 1
+    rng = env.rng
+    threshold = 1 + second_gap(env)
+    outcomes = []
+    for step, junk in enumerate(range(threshold - 8, threshold + 4)):
+        section_id = 0x0F00 + step
+        item = desc(env, section_id, 16, 0b11)
+        env.send(0, source_section(rng, section_id, item.beats))
+        env.send(1, unmarked_beats(rng, junk) + source_section(rng, section_id, 2))
+        before = env.totals()
+        env.send_desc([Gap(20), item])
+        await env.run_until_done()
+        after = env.totals()
+        late = after["late"] - before["late"]
+        short = after["short"] - before["short"]
+        record = env.sections[-1]
+        assert record.section_id == section_id
+        paired = [0b11] * 2 + [0b01] * (item.beats - 2)
+        absent = [0b01] * item.beats
+        assert record.adds == (absent if late else paired) and short == 1 - late, (
+            f"{junk} unmarked beats: late {late}, short {short}, adds {record.adds}"
+        )
+        assert after["unmarked"] - before["unmarked"] == junk, (
+            f"{junk} unmarked beats ahead, {after['unmarked'] - before['unmarked']} counted"
+        )
+        outcomes.append(late)
+    dut._log.info("late by unmarked beats ahead of the mark: %s", outcomes)
+    assert outcomes == sorted(outcomes) and outcomes[0] == 0 and outcomes[-1] == 1, (
+        f"pairing does not turn into absence at one point: {outcomes}"
+    )
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_absent_unmarked(dut):
+    """An absent source counts the unmarked beats it discards, except the
+    rest of a section it was paired in and a section with the active ID."""
+    env = await start_env(dut)
+    env.window = 100
+    rng = env.rng
+    full = all_sources(env)
+    late = env.sources - 1
+
+    # made absent while silent, then junk, its own section and junk again
+    item = desc(env, 0x1200, 100, full)
+    send_sections(env, [item], sources=set(range(late)))
+    env.send(late, [Gap(env.window + 60)] + unmarked_beats(rng, 5)
+             + source_section(rng, 0x1200, 10) + unmarked_beats(rng, 3))
+    env.send_desc([Gap(20), item])
+    await env.run_until_done()
+    expect_section(env.sections[0], item, full & ~(1 << late))
+    expect_totals(env, late=1, unmarked=8)
+
+    # paired, then dry in its section: the rest of that section is not
+    # counted, the junk after its TLAST is
+    item = desc(env, 0x1201, 60, full)
+    own = source_section(rng, 0x1201, 20)
+    send_sections(env, [item], sources=set(range(late)))
+    env.send(late, own[:4] + [Gap(env.window + 30)] + own[4:] + unmarked_beats(rng, 2))
+    env.send_desc([Gap(20), item])
+    await env.run_until_done()
+    adds = [full if beat < 4 else full & ~(1 << late) for beat in range(item.beats)]
+    expect_section(env.sections[1], item, adds)
+    expect_totals(env, late=2, unmarked=10)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_window_write_second(dut):
+    """CTRL.WINDOW written while a babbling source holds the section moves
+    the second threshold from the next cycle."""
+    env = await start_env(dut)
+    rng = env.rng
+    gap = second_gap(env)
+
+    async def babbled_section(section_id, window, change_at, change_to, junk):
+        env.window = window
+        item = desc(env, section_id, 1, 0b11)
+        env.send(0, source_section(rng, section_id, 2))
+        env.send(1, unmarked_beats(rng, junk))
+        env.send_desc(item)
+        before = len(env.late_cycles)
+        active = await activation(env, item)
+        changed = None
+        while len(env.late_cycles) == before:
+            if changed is None and env.model.count >= change_at:
+                env.window = change_to
+                changed = env.cycle + 1
+            await env.tick()
+            assert env.cycle < active + 10_000
+        late = env.late_cycles[before][0]
+
+        # the rest of the junk is discarded by a later section of source 1
+        flush = desc(env, section_id + 0x80, 1, 0b10)
+        env.src[1].reset()
+        env.send(1, source_section(rng, section_id + 0x80, 2))
+        env.send_desc([Gap(20), flush])
+        await env.run_until_done()
+        return active, changed, late
+
+    # lowered below the count: expiry in the first cycle of the new value
+    active, changed, late = await babbled_section(0x1300, 2000, 1500, 100, 3000)
+    assert late == changed, f"second expiry in cycle {late}, new window from cycle {changed}"
+
+    # raised during the count
+    active, changed, late = await babbled_section(0x1301, 100, 1000, 600, 3000)
+    waited = late - active + 1
+    assert 600 + gap <= waited <= 600 + gap + 4, f"second expiry {waited} cycles into the section"
+
+    # 0 acts as 1 in the second threshold too
+    active, changed, late = await babbled_section(0x1302, 0, 1 << 17, 0, 2000)
+    waited = late - active + 1
+    assert 1 + gap <= waited <= 1 + gap + 4, f"second expiry {waited} cycles in at window 0"
+    assert env.totals()["late"] == 3, f"late {env.totals()['late']}, expected 3"
+    assert env.events["late"][0] == 0
+
+
+# =============================================================================
 # Rate
 # =============================================================================
 
