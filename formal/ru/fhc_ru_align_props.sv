@@ -51,6 +51,8 @@ module fhc_ru_align_props
   localparam int unsigned           OWED_W      = 4;
   localparam int unsigned           AGE_W       = 5;
   localparam int unsigned           BEATS_W     = PRB_W + 1;
+  localparam int unsigned           WINDOW_USED = (WINDOW == 0) ? 1 : WINDOW;
+  localparam int unsigned           SECOND      = WINDOW_USED + 4 * PRB_LIMIT + 2;
   localparam logic [MAX_SOURCES-1:0] SOURCE_MASK = MAX_SOURCES'((1 << SOURCES) - 1);
 
   localparam logic [2:0] ST_OUT    = 3'd0;
@@ -334,17 +336,14 @@ module fhc_ru_align_props
   // ===========================================================================
 
   // A head beat that the active section takes or discards ages in every cycle
-  // that it stays and the aligner holds an output credit, except when another
-  // source discards a beat. A source that streams beats it must discard is
-  // never made absent while it has a head beat, so those cycles do not count.
+  // that it stays and the aligner holds an output credit, whatever the
+  // sources send.
   logic [SOURCES-1:0][AGE_W-1:0] age_q;
   logic [SOURCES-1:0]            waits;
-  logic [SOURCES-1:0]            counted;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      waits[s]   = acts[s] && !pop[s];
-      counted[s] = room && (discard & ~(SOURCES'(1) << s)) == '0;
+      waits[s] = acts[s] && !pop[s];
     end
   end
 
@@ -352,9 +351,24 @@ module fhc_ru_align_props
     for (int s = 0; s < SOURCES; s++) begin
       if (!rst_n || !waits[s]) begin
         age_q[s] <= '0;
-      end else if (counted[s] && !(&age_q[s])) begin
+      end else if (room && !(&age_q[s])) begin
         age_q[s] <= age_q[s] + 1'b1;
       end
+    end
+  end
+
+  // An active section's stall counts the cycles with a credit and a head
+  // beat at some source in which no beat is issued
+  logic [AGE_W-1:0] stall_q;
+  logic             stalls;
+
+  assign stalls = section_on && room && head_valid != '0 && !issue_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || issue_valid || !section_on) begin
+      stall_q <= '0;
+    end else if (stalls && !(&stall_q)) begin
+      stall_q <= stall_q + 1'b1;
     end
   end
 
@@ -364,15 +378,18 @@ module fhc_ru_align_props
 
   // The window counts the cycles with a credit, a blocking source and some
   // head beat, from the last issue or the section's start. When it reaches
-  // the window, every blocking source without a head beat is made absent.
+  // the window, every blocking source without a head beat is made absent,
+  // and when it reaches the second threshold every blocking source.
   logic [AGE_W-1:0]   window_count_q;
   logic               window_counting;
   logic               window_expire;
+  logic               window_second;
   logic [SOURCES-1:0] late_due_q;
   logic [SOURCES-1:0] late_missed;
 
   assign window_counting = section_on && room && !(&clear_to_issue) && head_valid != '0;
-  assign window_expire   = window_counting && 32'(window_count_q) + 1 >= WINDOW;
+  assign window_expire   = window_counting && 32'(window_count_q) + 1 >= WINDOW_USED;
+  assign window_second   = window_counting && 32'(window_count_q) + 1 >= SECOND;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -384,13 +401,61 @@ module fhc_ru_align_props
       end else if (window_counting && !(&window_count_q)) begin
         window_count_q <= window_count_q + 1'b1;
       end
-      late_due_q <= window_expire ? ~clear_to_issue & ~head_valid : '0;
+      late_due_q <= (window_expire ? ~clear_to_issue & ~head_valid : '0)
+                    | (window_second ? ~clear_to_issue : '0);
     end
   end
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       late_missed[s] = late_due_q[s] && state[s] != ST_ABSENT;
+    end
+  end
+
+  // ===========================================================================
+  // Unmarked count
+  // ===========================================================================
+
+  // An absent source does not count the rest of a section it was paired in,
+  // nor the beats behind a mark with the active ID, up to TLAST or a mark
+  logic [SOURCES-1:0] own_q;
+  logic [SOURCES-1:0] was_in_q;
+  logic [SOURCES-1:0] own;
+  logic [SOURCES-1:0] unmarked_due;
+  logic [SOURCES-1:0] unmarked_due_q;
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      own[s] = own_q[s] || (was_in_q[s] && state[s] == ST_ABSENT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (!rst_n) begin
+        own_q[s]    <= 1'b0;
+        was_in_q[s] <= 1'b0;
+      end else begin
+        own_q[s]    <= !section_end && masked[s] && state[s] == ST_ABSENT
+                       && ((paired[s] && !head_last[s])
+                           || (own[s] && !marked[s] && !(pop[s] && head_last[s])));
+        was_in_q[s] <= !section_end && masked[s] && state[s] == ST_IN;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      unmarked_due[s] = discard[s] && unmarked[s] && masked[s] && !run_q[s]
+                      && (state[s] == ST_WAIT || (state[s] == ST_ABSENT && !own[s]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unmarked_due_q <= '0;
+    end else begin
+      unmarked_due_q <= unmarked_due;
     end
   end
 
@@ -428,6 +493,9 @@ module fhc_ru_align_props
 
   a_run_agrees :
   assert property (@(posedge clk) !rst_n || run_q == u_align.discard_q);
+
+  a_unmarked_count :
+  assert property (@(posedge clk) !rst_n || evt.unmarked[SOURCES-1:0] == unmarked_due_q);
 
   // ===========================================================================
   // Assertions: section order
@@ -483,7 +551,7 @@ module fhc_ru_align_props
   always_comb begin
     age_ok = 1'b1;
     for (int s = 0; s < SOURCES; s++) begin
-      if (32'(age_q[s]) > WINDOW + BOUND) begin
+      if (32'(age_q[s]) > SECOND + BOUND) begin
         age_ok = 1'b0;
       end
     end
@@ -491,6 +559,13 @@ module fhc_ru_align_props
 
   a_progress :
   assert property (@(posedge clk) !rst_n || age_ok);
+
+  a_section_progress :
+  assert property (@(posedge clk) !rst_n || 32'(stall_q) <= SECOND + BOUND);
+
+  a_issue_after_second :
+  assert property (@(posedge clk)
+    !rst_n || !section_on || !room || 32'(stall_q) < SECOND || issue_valid);
 
   a_window_expiry :
   assert property (@(posedge clk) !rst_n || late_missed == '0);
@@ -504,7 +579,7 @@ module fhc_ru_align_props
   always_comb begin
     age_top = 1'b0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (32'(age_q[s]) == WINDOW + BOUND) begin
+      if (32'(age_q[s]) == SECOND + BOUND) begin
         age_top = 1'b1;
       end
     end
@@ -544,5 +619,11 @@ module fhc_ru_align_props
 
   c_progress_top :
   cover property (@(posedge clk) rst_n && age_top);
+
+  c_second_expiry :
+  cover property (@(posedge clk) rst_n && window_second && (~clear_to_issue & head_valid) != '0);
+
+  c_absent_unmarked :
+  cover property (@(posedge clk) rst_n && unmarked_due[1] && state[1] == ST_ABSENT);
 
 endmodule

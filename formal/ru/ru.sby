@@ -3,10 +3,10 @@
 # =============================================================================
 
 # The aligner tasks run two sources with 8-beat FIFOs, a descriptor queue of
-# 2, a PRB limit of 2 and a window of 4 cycles. The unpack tasks run the
-# shipped byte window with sections of at most 3 PRBs. The byte task is a
-# bounded check of 12 cycles from reset on packets whose beats are full up
-# to their last.
+# 2, a PRB limit of 2 and a window of 4 cycles, so the second expiry comes
+# at 14 counting cycles. The unpack tasks run the shipped byte window with
+# sections of at most 3 PRBs. The byte task is a bounded check of 12 cycles
+# from reset on packets whose beats are full up to their last.
 [tasks]
 unpack_bytes unpack
 unpack_credits unpack
@@ -55,9 +55,9 @@ align: prep -top fhc_ru_align_props
 port: prep -top fhc_ru_port_props
 unpack_bytes: chformal -assert -remove fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range fhc_ru_unpack_props/a_items_owed fhc_ru_unpack_props/a_credit_count
 unpack_credits: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range %u fhc_ru_unpack_props/a_items_owed %u fhc_ru_unpack_props/a_credit_count %u %d
-align_pops: chformal -assert -remove fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens fhc_ru_align_props/a_end_pending fhc_ru_align_props/a_pending_range fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry
+align_pops: chformal -assert -remove fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens fhc_ru_align_props/a_end_pending fhc_ru_align_props/a_pending_range fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry fhc_ru_align_props/a_section_progress fhc_ru_align_props/a_issue_after_second
 align_order: chformal -assert -remove fhc_ru_align_props/* fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens %u fhc_ru_align_props/a_end_pending %u fhc_ru_align_props/a_pending_range %u %d
-align_progress: chformal -assert -remove fhc_ru_align_props/* fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry %u %d
+align_progress: chformal -assert -remove fhc_ru_align_props/* fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry %u fhc_ru_align_props/a_section_progress %u fhc_ru_align_props/a_issue_after_second %u %d
 memory_map
 opt_clean
 setundef -undriven -anyseq
