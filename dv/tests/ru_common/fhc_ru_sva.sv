@@ -56,6 +56,7 @@ module fhc_ru_sva
     input logic        [SOURCES-1:0][        2:0] state,
     input logic        [             SOURCES-1:0] persist,
     input logic        [             SOURCES-1:0] discarding,
+    input logic        [         MAX_SOURCES-1:0] unmarked_evt,
 
     // Uplink samples
     input logic                 m_axis_ul_tvalid,
@@ -72,6 +73,7 @@ module fhc_ru_sva
   localparam int unsigned FIFO_DEPTH = CFG.src_fifo_depth;
   localparam int unsigned PORT_HOLD  = FIFO_DEPTH + 4;
   localparam int unsigned ADDR_W     = $clog2(FIFO_DEPTH);
+  localparam int unsigned SECOND_GAP = 4 * CFG.prb_limit + 2;
 
   localparam logic [MAX_SOURCES-1:0] SOURCE_MASK = MAX_SOURCES'((1 << SOURCES) - 1);
 
@@ -562,21 +564,21 @@ module fhc_ru_sva
   // ===========================================================================
 
   // A head beat that the active section takes or discards waits at most the
-  // largest window seen during the wait plus BOUND counted cycles. Cycles
-  // without an output credit and cycles in which another source discards a
-  // beat are not counted.
+  // second expiry of the largest window seen during the wait plus BOUND
+  // counted cycles, whatever the sources send. Cycles without an output
+  // credit are not counted.
   logic [SOURCES-1:0][31:0] age_q;
   logic [SOURCES-1:0][31:0] limit_q;
   logic [SOURCES-1:0]       waits;
-  logic [SOURCES-1:0]       counted;
   logic [       31:0]       window_used;
+  logic                     ul_room;
 
   assign window_used = (window == '0) ? 32'd1 : 32'(window);
+  assign ul_room     = ul_credits != '0;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      waits[s]   = acts[s] && !pop[s];
-      counted[s] = ul_credits != '0 && (discard & ~(SOURCES'(1) << s)) == '0;
+      waits[s] = acts[s] && !pop[s];
     end
   end
 
@@ -590,7 +592,7 @@ module fhc_ru_sva
           age_q[s]   <= '0;
           limit_q[s] <= window_used;
         end else begin
-          if (counted[s]) begin
+          if (ul_room) begin
             age_q[s] <= age_q[s] + 1;
           end
           if (window_used > limit_q[s]) begin
@@ -601,29 +603,68 @@ module fhc_ru_sva
     end
   end
 
+  // An active section stalls in the cycles with a credit and a head beat at
+  // some source in which no beat is issued
+  logic [31:0] stall_q;
+  logic [31:0] stall_limit_q;
+  logic        stalls;
+
+  assign stalls = section_on && ul_room && head_valid != '0 && !issue_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q       <= '0;
+      stall_limit_q <= '0;
+    end else begin
+      if (issue_valid || !section_on) begin
+        stall_q       <= '0;
+        stall_limit_q <= window_used;
+      end else begin
+        if (stalls) begin
+          stall_q <= stall_q + 1;
+        end
+        if (window_used > stall_limit_q) begin
+          stall_limit_q <= window_used;
+        end
+      end
+    end
+  end
+
   // The window counts the cycles with a credit, a blocking source and some
   // head beat, from the last issue or the section's start. When it reaches
-  // the window, every blocking source without a head beat is made absent.
+  // the window, every blocking source without a head beat is made absent,
+  // and when it reaches the second threshold every blocking source.
   logic [       31:0] window_count_q;
   logic               window_counting;
   logic               window_expire;
+  logic               window_second;
+  logic               second_q;
   logic [SOURCES-1:0] late_due_q;
   logic [SOURCES-1:0] late_missed;
 
-  assign window_counting = section_on && ul_credits != '0 && !(&clear_to_issue) && head_valid != '0;
+  assign window_counting = section_on && ul_room && !(&clear_to_issue) && head_valid != '0;
   assign window_expire   = window_counting && window_count_q + 1 >= window_used;
+  assign window_second   = window_counting && window_count_q + 1 >= window_used + SECOND_GAP;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_count_q <= '0;
+      second_q       <= 1'b0;
       late_due_q     <= '0;
     end else begin
       if (issue_valid || !section_on) begin
         window_count_q <= '0;
-      end else if (window_counting) begin
-        window_count_q <= window_count_q + 1;
+        second_q       <= 1'b0;
+      end else begin
+        if (window_counting && window_count_q < 32'h1_FFFF) begin
+          window_count_q <= window_count_q + 1;
+        end
+        if (window_second) begin
+          second_q <= 1'b1;
+        end
       end
-      late_due_q <= window_expire ? ~clear_to_issue & ~head_valid : '0;
+      late_due_q <= (window_expire ? ~clear_to_issue & ~head_valid : '0)
+                    | (window_second ? ~clear_to_issue : '0);
     end
   end
 
@@ -635,14 +676,14 @@ module fhc_ru_sva
 
   a_window_expiry :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) late_missed == '0)
-  else $error("sources %b blocked at the window's end but were not made absent", late_missed);
+  else $error("sources %b blocked at an expiry but were not made absent", late_missed);
 
   logic progress_ok;
 
   always_comb begin
     progress_ok = 1'b1;
     for (int s = 0; s < SOURCES; s++) begin
-      if (waits[s] && age_q[s] > limit_q[s] + BOUND) begin
+      if (waits[s] && age_q[s] > limit_q[s] + SECOND_GAP + BOUND) begin
         progress_ok = 1'b0;
       end
     end
@@ -650,7 +691,61 @@ module fhc_ru_sva
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) progress_ok)
-  else $error("a source head beat waited past the window");
+  else $error("a source head beat waited past the second expiry");
+
+  a_section_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    stall_q <= stall_limit_q + SECOND_GAP + BOUND)
+  else $error("section stalled %0d cycles with a head beat and room", stall_q);
+
+  a_issue_after_second :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    section_on && ul_room && second_q |-> issue_valid)
+  else $error("no issue in the first cycle with room after the second expiry");
+
+  // ===========================================================================
+  // Assertions: unmarked count
+  // ===========================================================================
+
+  // An absent source does not count the rest of a section it was paired in,
+  // nor the beats behind a mark with the active ID, up to TLAST or a mark
+  logic [SOURCES-1:0] own_q;
+  logic [SOURCES-1:0] was_in_q;
+  logic [SOURCES-1:0] own;
+  logic [SOURCES-1:0] unmarked_due;
+  logic [SOURCES-1:0] unmarked_due_q;
+  logic               section_end;
+
+  assign section_end = issue_valid && issue.last;
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      own[s]          = own_q[s] || (was_in_q[s] && state[s] == ST_ABSENT);
+      unmarked_due[s] = discard[s] && unmarked[s] && masked[s] && !run_q[s]
+                      && (state[s] == ST_WAIT || (state[s] == ST_ABSENT && !own[s]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q          <= '0;
+      was_in_q       <= '0;
+      unmarked_due_q <= '0;
+    end else begin
+      unmarked_due_q <= unmarked_due;
+      for (int s = 0; s < SOURCES; s++) begin
+        own_q[s]    <= !section_end && masked[s] && state[s] == ST_ABSENT
+                       && ((paired[s] && !head_last[s])
+                           || (own[s] && !marked[s] && !(pop[s] && head_last[s])));
+        was_in_q[s] <= !section_end && masked[s] && state[s] == ST_IN;
+      end
+    end
+  end
+
+  a_unmarked_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    unmarked_evt == MAX_SOURCES'(unmarked_due_q))
+  else $error("UL_UNMARKED events %b, expected %b", unmarked_evt, unmarked_due_q);
 
 endmodule
 
@@ -690,6 +785,7 @@ bind fhc_ru_top fhc_ru_sva #(
     .state               (u_align.state_q),
     .persist             (u_align.persist_absent),
     .discarding          (u_align.discard_q),
+    .unmarked_evt        (u_align.evt.unmarked),
     .m_axis_ul_tvalid    (m_axis_ul_tvalid),
     .m_axis_ul_tready    (m_axis_ul_tready),
     .m_axis_ul_tuser     (m_axis_ul_tuser),
