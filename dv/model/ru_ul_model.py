@@ -15,6 +15,7 @@ SAMPLE_MIN      = -32768
 SAMPLE_MAX      = 32767
 ID_MODULO       = 1 << 16
 LOST_LIMIT      = 32767
+COUNT_LIMIT     = 131071
 MAX_SOURCES     = 4
 MAX_SHIFT       = 2
 
@@ -205,8 +206,8 @@ class Corner:
     becomes active some cycles after the last beat of the one before
     (activate, at most 1 because the rate target of one beat every cycle
     holds across section boundaries), the output holds slots beats between issue and transfer and
-    presents an issued beat after out cycles, and the window expires at
-    count W + late."""
+    presents an issued beat after out cycles, and each expiry of the window
+    comes late counts after its threshold."""
     name: str
     head: int
     desc: int
@@ -317,6 +318,7 @@ class _Active:
         self.index = 0
         self.count = 0
         self.state = {}
+        self.own = set()
         self.record = UlSection(number, desc)
 
     @property
@@ -482,11 +484,16 @@ class _CornerSim:
         return True
 
     def window_at(self, cycle):
+        """Count of the first expiry in a cycle."""
         value = self.windows[0][1]
         for written, new in self.windows:
             if written < cycle:
                 value = new
         return max(value, 1) + self.corner.late
+
+    def second_at(self, cycle):
+        """Count of the second expiry, W + 4 * prb_limit + 2."""
+        return self.window_at(cycle) + 4 * self.cfg.prb_limit + 2
 
     def head(self, source, cycle):
         return self.queues[source].head(cycle, self.corner.head)
@@ -541,7 +548,7 @@ class _CornerSim:
                     break
                 cycle = max(cycle + 1, upcoming)
                 continue
-            if upcoming is None and cycle - idle_since > 4 * (self.window_at(cycle) + 64):
+            if upcoming is None and cycle - idle_since > 4 * (self.second_at(cycle) + 64):
                 break
             cycle += 1
         return CornerRun(self.corner, self.beats, self.sections, self.events, self.invalid,
@@ -587,22 +594,26 @@ class _CornerSim:
             self._issue(cycle)
             return True
 
-        # Window
+        # Window, first expiry for an empty head and second for any head
         active = self.active
         if blocking and self.room(cycle) and seen:
-            active.count += 1
+            active.count = min(active.count + 1, COUNT_LIMIT)
             changed = True
-            if active.count >= self.window_at(cycle):
-                for source in blocking:
-                    queue = self.queues[source]
-                    if source in seen:
-                        continue
-                    active.state[source] = ABSENT
-                    active.record.absent[source] = "late"
-                    queue.persistent = True
-                    self.event(cycle, "late", source)
-                changed = True
+            first = active.count >= self.window_at(cycle)
+            second = active.count >= self.second_at(cycle)
+            for source in blocking:
+                if second or (first and source not in seen):
+                    self._expire(source, cycle)
         return changed
+
+    def _expire(self, source, cycle):
+        active = self.active
+        if active.state[source] == PAIRED:
+            active.own.add(source)
+        active.state[source] = ABSENT
+        active.record.absent[source] = "late"
+        self.queues[source].persistent = True
+        self.event(cycle, "late", source)
 
     def _activate(self, desc, cycle):
         active = _Active(self.number, desc, cycle)
@@ -666,6 +677,12 @@ class _CornerSim:
             if mark and section_id != active.desc.section_id:
                 return False
             queue.pop(cycle)
+            if mark:
+                active.own.add(source)
+            elif source not in active.own:
+                self.event(cycle, "unmarked", source)
+            if last:
+                active.own.discard(source)
             return True
         return False
 

@@ -518,6 +518,180 @@ def test_boundary_timing_is_reported():
 
 
 # =============================================================================
+# Second expiry
+# =============================================================================
+
+SECOND = WINDOW + 4 * 273 + 2
+
+
+def junk(count, seed, last_every=0):
+    """Unmarked beats, TLAST on every last_every-th when it is not 0."""
+    beats = []
+    for index, row in enumerate(rows(count, seed)):
+        last = int(last_every and (index + 1) % last_every == 0)
+        beats.append((pack_components(row), src_user(0), last))
+    return beats
+
+
+def issue_gaps(run):
+    issues = [beat.issue for beat in run.beats]
+    return [b - a for a, b in zip(issues, issues[1:])]
+
+
+def test_unmarked_babble_ends_at_the_second_expiry():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1000, 4, 0x3), 0)
+    a = rows(8, 70)
+    send(model, 0, source_section(1000, a), 2)
+    send(model, 1, junk(3000, 71), 2)
+    result = model.run()
+    assert result.exact
+    assert [values(x) for x in result.beats] == a
+    assert result.sections[0].absent == {1: "late"}
+    assert counter(result, "late", 1) == 1
+    # Junk is counted while the source waits and while it is absent, and
+    # what follows the section stays at the head
+    low, high = result.counters["unmarked[1]"]
+    assert SECOND <= low <= high < 3000
+    for run in result.runs:
+        first = run.beats[0].issue
+        assert SECOND <= first - 2 <= SECOND + run.corner.late + run.corner.head + 2
+        assert max(issue_gaps(run)) == 1
+
+
+def test_junk_after_the_section_waits_for_a_later_descriptor():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1010, 2, 0x3), 0)
+    model.descriptor(desc(1011, 2, 0x3), 0)
+    a, n0 = rows(4, 72), rows(4, 73)
+    cycle = send(model, 0, source_section(1010, a), 2)
+    send(model, 0, source_section(1011, n0), cycle)
+    send(model, 1, junk(2 * SECOND, 74), 2)
+    result = model.run()
+    assert result.exact
+    assert [s.absent for s in result.sections] == [{1: "late"}, {1: "late"}]
+    # Junk is counted whether the source waits or is absent, and every beat
+    # of it is discarded because a section is active throughout
+    assert counter(result, "unmarked", 1) == 2 * SECOND
+    assert counter(result, "late", 1) == 2
+
+
+def test_stale_section_drains_before_the_second_expiry_and_pairs():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1020, 4, 0x3), 0)
+    a, b = rows(8, 75), rows(8, 76)
+    send(model, 0, source_section(1020, a), 2)
+    cycle = send(model, 1, source_section(1020 - 3, rows(546, 77)), 2)
+    send(model, 1, source_section(1020, b), cycle)
+    result = model.run()
+    assert result.exact
+    assert [values(x) for x in result.beats] == sums([a, b])
+    assert result.sections[0].absent == {}
+    assert counter(result, "stale", 1) == 1
+    assert counter(result, "late", 1) == 0
+    assert counter(result, "unmarked", 1) == 0
+
+
+def test_own_mark_after_the_second_expiry_is_absent_and_discarded():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1030, 200, 0x3), 0)
+    a, b = rows(400, 78), rows(400, 79)
+    send(model, 0, source_section(1030, a), 2)
+    cycle = send(model, 1, source_section(1030 - 5, rows(546, 80)), 2)
+    cycle = send(model, 1, source_section(1030 - 4, rows(546, 81)), cycle)
+    cycle = send(model, 1, junk(100, 82), cycle)
+    send(model, 1, source_section(1030, b), cycle)
+    result = model.run()
+    assert result.exact
+    assert [values(x) for x in result.beats] == a
+    assert result.sections[0].absent == {1: "late"}
+    assert counter(result, "stale", 1) == 2
+    assert counter(result, "late", 1) == 1
+    # The junk after the stale sections is counted, the stale sections and
+    # the source's own section are not
+    assert counter(result, "unmarked", 1) == 100
+
+
+def test_second_expiry_in_a_stale_discard_lets_it_go_on():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1040, 100, 0x3), 0)
+    model.descriptor(desc(1041, 1, 0x3), 0)
+    a = rows(200, 83)
+    n0, n1 = rows(2, 84), rows(2, 85)
+    cycle = send(model, 0, source_section(1040, a), 2)
+    send(model, 0, source_section(1041, n0), cycle)
+    # A stale section longer than the second expiry, at one beat a cycle
+    cycle = send(model, 1, source_section(1040 - 1, rows(1400, 86)), 2)
+    send(model, 1, source_section(1041, n1), cycle + 5)
+    result = model.run()
+    assert result.exact
+    assert result.sections[0].absent == {1: "late"}
+    assert result.sections[1].absent == {}
+    assert [values(x) for x in section_of(result, 1)] == sums([n0, n1])
+    assert counter(result, "stale", 1) == 1
+    assert counter(result, "unmarked", 1) == 0
+    assert counter(result, "late", 1) == 1
+
+
+def test_tail_of_a_paired_section_is_not_counted_after_expiry():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1050, 200, 0x3), 0)
+    a, b = rows(400, 87), rows(10, 88)
+    send(model, 0, source_section(1050, a), 2)
+    # Source 1 stops after 4 beats and returns, while the section is still
+    # active, with the rest of its 10-beat section and then junk
+    beats = source_section(1050, b)
+    cycle = send(model, 1, beats[:4], 2)
+    cycle = send(model, 1, beats[4:], cycle + 2 * WINDOW)
+    send(model, 1, junk(3, 89), cycle)
+    result = model.run()
+    assert result.exact
+    assert result.sections[0].absent == {1: "late"}
+    assert counter(result, "late", 1) == 1
+    assert counter(result, "short", 1) == 0
+    assert counter(result, "unmarked", 1) == 3
+
+
+def test_persistence_after_the_second_expiry():
+    model = RuUplink(CFG)
+    model.descriptor(desc(1060, 2, 0x3), 0)
+    model.descriptor(desc(1061, 2, 0x3), 0)
+    a, n0 = rows(4, 90), rows(4, 91)
+    cycle = send(model, 0, source_section(1060, a), 2)
+    send(model, 0, source_section(1061, n0), cycle)
+    send(model, 1, junk(SECOND + 10, 92), 2)
+    result = model.run()
+    assert result.exact
+    assert [s.absent for s in result.sections] == [{1: "late"}, {1: "late"}]
+    assert counter(result, "late", 1) == 2
+
+
+def test_window_lowered_below_the_second_count():
+    model = RuUplink(RuConfig(window_reset=65535))
+    model.descriptor(desc(1070, 1, 0x3), 0)
+    send(model, 0, source_section(1070, rows(2, 93)), 2)
+    send(model, 1, junk(4000, 94), 2)
+    model.window(100, 2000)
+    result = model.run()
+    assert result.exact
+    assert counter(result, "late", 1) == 1
+    for run in result.runs:
+        assert 2000 < run.beats[0].issue <= 2010
+
+
+def test_count_stops_at_its_limit():
+    model = RuUplink(RuConfig(window_reset=65535))
+    model.descriptor(desc(1080, 1, 0x1), 0)
+    model.descriptor(desc(1081, 1, 0x2), 0)
+    send(model, 1, source_section(1081, rows(2, 95)), 2)
+    result = model.run()
+    assert result.exact
+    for run in result.runs:
+        assert run.beats[0].issue >= 65535
+    assert counter(result, "late", 0) == 1
+
+
+# =============================================================================
 # Descriptors
 # =============================================================================
 
