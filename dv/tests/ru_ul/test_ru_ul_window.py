@@ -1,0 +1,324 @@
+# =============================================================================
+# test_ru_ul_window.py : window limits and the second expiry
+# =============================================================================
+
+import cocotb
+
+from model.ru_ul_model import pack_components, src_user, unpack_ul_user
+from tb.ru_ul_env import RuEnv, SrcBeat, figure, section_beats, watchdog
+
+PRELOAD_CYCLES  = 300
+OUTPUT_SLACK    = 16
+STALE_PRBS      = 273
+SMALL_WINDOW    = 16
+
+
+def second_expiry(env, window):
+    return max(window, 1) + 4 * env.cfg.prb_limit + 2
+
+
+def junk_beats(env, count, last_every=0):
+    """Unmarked beats with random data, TLAST on every last_every-th."""
+    beats = []
+    for index, row in enumerate(env.random_rows(count)):
+        last = int(bool(last_every) and (index + 1) % last_every == 0)
+        beats.append(SrcBeat(pack_components(row), src_user(0), last))
+    return beats
+
+
+def stale_beats(env, section_id, prbs=STALE_PRBS):
+    return section_beats(section_id, env.random_rows(2 * prbs))
+
+
+async def preload(env, plan):
+    """Queues the source traffic, waits until every FIFO has filled with no
+    section active, then queues the descriptors. Sources that stream junk
+    then have a beat at their head in every cycle of the sections."""
+    for source, beats in plan.items():
+        env.send_beats(source, beats)
+    await env.cycles(PRELOAD_CYCLES)
+
+
+def check_gaps(env, second, errors, name):
+    """The next output beat is issued no later than the cycle after the
+    count reaches the second expiry, and every cycle counts while a source
+    streams and the output is ready. The count also clears in the cycle a
+    section becomes active, one cycle after the last beat of the section
+    before. With the output always ready the issue and valid cycles differ
+    by a constant, so the gaps are those of the issue. The first beat is
+    measured from the first descriptor's acceptance, with OUTPUT_SLACK
+    cycles for the queue and output latency that the specification leaves
+    free."""
+    beats = env.epoch_beats()
+    worst = 0
+    if beats:
+        wait = beats[0].valid_cycle - env.desc.accepted[0].cycle
+        worst = wait
+        if wait > second + OUTPUT_SLACK:
+            errors.append(f"{name}: first output beat {wait} cycles after the first "
+                          f"descriptor, bound {second + OUTPUT_SLACK}")
+    for before, beat in zip(beats, beats[1:]):
+        first = unpack_ul_user(beat.tuser)["mark"]
+        limit = second + (2 if first else 1)
+        gap = beat.valid_cycle - before.valid_cycle
+        worst = max(worst, gap)
+        if gap > limit:
+            where = "first beat of a section" if first else "beat inside a section"
+            errors.append(f"{name}: {where} {gap} cycles after the beat before it at cycle "
+                          f"{beat.valid_cycle}, bound {limit}")
+    figure(env.dut._log, f"{name}_longest_output_gap_cycles", worst)
+    return worst
+
+
+# =============================================================================
+# Window of 0 and 1
+# =============================================================================
+
+async def small_window_run(dut, seed, window):
+    """Section A is paired from preloaded heads and source 1 stops after 6
+    beats, so it expires at once. Section B finds source 1 empty and keeps
+    it absent. Section C pairs again from preloaded heads. In section D
+    source 1 is 12 cycles behind source 0 and is absent."""
+    env = RuEnv(dut, seed=seed, max_cycles=3_000)
+    await env.start()
+    await env.set_window(window)
+
+    first = env.section(10, 0x3)
+    hold = env.section(4, 0x3)
+    env.send_beats(0, first.beats[0] + hold.beats[0])
+    env.send_beats(1, first.beats[1][:6])
+    await env.cycles(40)
+    env.send_desc(first.desc)
+    env.send_desc(hold.desc)
+    await env.output_count(28, limit=300)
+
+    back = env.section(3, 0x3)
+    env.send(back, desc=False)
+    await env.cycles(40)
+    env.send_desc(back.desc)
+    await env.output_count(34, limit=300)
+
+    # Source 1 sends 10 beats of its section, all of them discarded while
+    # section D is active
+    behind = env.section(20, 0x3)
+    env.send_desc(behind.desc)
+    await env.cycles(20)
+    env.send_beats(0, behind.beats[0])
+    short = section_beats(behind.desc.section_id, behind.data[1][:10])
+    env.send_beats(1, short, first_gap=12)
+    await env.drain(quiet=64)
+    result = await env.finish(log=dut._log)
+
+    absent = [section.absent for section in result.sections]
+    assert absent == [{1: "late"}, {1: "late"}, {}, {1: "late"}], f"model absence {absent}"
+    beats = env.epoch_beats()
+    figure(dut._log, f"window{window}_gap_after_stop_cycles",
+           beats[6].valid_cycle - beats[5].valid_cycle)
+
+
+@cocotb.test(**watchdog(3_000))
+async def test_window_zero(dut):
+    """WINDOW 0 acts as 1: a source that stops in mid-section, is empty when
+    the next section starts, or is 12 cycles behind is absent, and preloaded
+    heads pair."""
+    await small_window_run(dut, 51, 0)
+
+
+@cocotb.test(**watchdog(3_000))
+async def test_window_one(dut):
+    """WINDOW 1, the same sections as with 0."""
+    await small_window_run(dut, 52, 1)
+
+
+# =============================================================================
+# Window of 65535
+# =============================================================================
+
+@cocotb.test(**watchdog(6_000))
+async def test_window_max_late_source_pairs(dut):
+    """WINDOW 65535: source 1 is 3000 cycles behind source 0 and still
+    pairs."""
+    env = RuEnv(dut, seed=53, max_cycles=6_000)
+    await env.start()
+    await env.set_window(65535)
+    section = env.section(100, 0x3)
+    env.send_desc(section.desc)
+    env.send_beats(0, section.beats[0])
+    env.send_beats(1, section.beats[1], first_gap=3_000)
+    await env.drain(quiet=64, limit=5_000)
+    result = await env.finish(log=dut._log)
+    assert result.sections[0].absent == {}, f"model absence {result.sections[0].absent}"
+    lead = env.accepted(1)[0].cycle - env.accepted(0)[0].cycle
+    assert lead >= 3_000, f"source 1 only {lead} cycles behind"
+
+
+@cocotb.test(**watchdog(6_000))
+async def test_window_max_written_down(dut):
+    """WINDOW 65535 with source 1 silent. Written to 1000 with the count near
+    1500, the section expires at the next counting cycle. In the next
+    section, of sources 0 and 2 with source 2 silent, WINDOW 65535 is
+    written to 800 with the count near 300, and the section expires when
+    the count reaches 800."""
+    env = RuEnv(dut, seed=54, max_cycles=6_000)
+    await env.start()
+    errors = []
+    await env.set_window(65535)
+
+    first = env.section(2, 0x3)
+    env.send(first, sources=(0,))
+    await env.wait_for(lambda: env.src.empty, 100, "source 0 beats")
+    await env.cycles(1_500)
+    written = await env.set_window(1_000)
+    await env.output_count(4, limit=200)
+    expiry = env.epoch_beats()[0].valid_cycle - written.cycle
+    figure(dut._log, "window_max_lowered_first_beat_after_write_cycles", expiry)
+    if expiry > OUTPUT_SLACK:
+        errors.append(f"first beat {expiry} cycles after WINDOW was lowered below the count")
+
+    # Source 1 stays silent and absent by persistence, so the second
+    # section waits for source 2
+    await env.cycles(40)
+    await env.set_window(65535)
+    second = env.section(2, 0x5)
+    env.send(second, sources=(0,))
+    await env.wait_for(lambda: env.src.empty, 100, "source 0 beats")
+    start = env.accepted(0)[-4].cycle
+    await env.cycles(300)
+    await env.set_window(800)
+    await env.output_count(8, limit=1_000)
+    wait = env.epoch_beats()[4].valid_cycle - start
+    figure(dut._log, "window_lowered_above_count_first_beat_cycles", wait)
+    if not 800 <= wait <= 800 + OUTPUT_SLACK:
+        errors.append(f"first beat {wait} cycles after the marked beat of source 0, "
+                      f"window 800")
+    await env.drain(quiet=64)
+    result = await env.finish(log=dut._log)
+    absent = [section.absent for section in result.sections]
+    if absent != [{1: "late"}, {2: "late"}]:
+        errors.append(f"model absence {absent}")
+    assert not errors, "\n".join(errors)
+
+
+# =============================================================================
+# Second expiry
+# =============================================================================
+
+async def babble_run(dut, seed, window):
+    """Source 2 streams unmarked beats without a pause and source 3 a stale
+    273-PRB section and then unmarked beats, while sources 0 and 1 carry
+    eight 20-PRB sections of all four sources. Every section completes, the
+    output waits no longer than the second expiry, and the output and
+    counters match the model."""
+    env = RuEnv(dut, seed=seed, max_cycles=20_000)
+    await env.start()
+    if window != env.cfg.window_reset:
+        await env.set_window(window)
+    second = second_expiry(env, window)
+    plan = [env.section(20, 0xF, shift=1) for _ in range(8)]
+    traffic = {source: [beat for section in plan for beat in section.beats[source]]
+               for source in (0, 1)}
+    traffic[2] = junk_beats(env, 5_000, last_every=37)
+    first_id = plan[0].desc.section_id
+    traffic[3] = stale_beats(env, (first_id - 9) & 0xFFFF) + junk_beats(env, 3_000)
+    await preload(env, traffic)
+    for section in plan:
+        env.send_desc(section.desc)
+    await env.drain(quiet=second + 64, limit=18_000)
+    result = await env.finish(log=dut._log)
+
+    errors = []
+    if len(env.epoch_beats()) != 8 * 40:
+        errors.append(f"{len(env.epoch_beats())} output beats, expected {8 * 40}")
+    check_gaps(env, second, errors, f"babble_window{window}")
+    late = [section.absent for section in result.sections]
+    figure(dut._log, f"babble_window{window}_absent", late)
+    if result.counters["unmarked[2]"] != (5_000, 5_000):
+        errors.append(f"model counts {result.counters['unmarked[2]']} unmarked at source 2")
+    if result.counters["unmarked[3]"] != (3_000, 3_000):
+        errors.append(f"model counts {result.counters['unmarked[3]']} unmarked at source 3")
+    if not all(2 in absent and 3 in absent for absent in late):
+        errors.append(f"model absence {late}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(**watchdog(20_000))
+async def test_babble_window_512(dut):
+    """Junk without a pause at two masked sources, WINDOW 512."""
+    await babble_run(dut, 55, 512)
+
+
+@cocotb.test(**watchdog(20_000))
+async def test_babble_small_window(dut):
+    """Junk without a pause at two masked sources, WINDOW 16."""
+    await babble_run(dut, 56, SMALL_WINDOW)
+
+
+async def stale_then_own_run(dut, seed, window, after):
+    """Source 1 sends stale 273-PRB sections and then its own section of a
+    273-PRB section, source 0 its own at once. With after false one stale
+    section drains well before the second expiry and source 1 pairs. With
+    after true two stale sections and unmarked beats hold its marked beat
+    back past the second expiry, so it is absent, and its own section, cut
+    to 40 beats with TLAST, is discarded while the section is active. It
+    pairs in the next section."""
+    env = RuEnv(dut, seed=seed, max_cycles=12_000)
+    await env.start()
+    if window != env.cfg.window_reset:
+        await env.set_window(window)
+    second = second_expiry(env, window)
+    section = env.section(STALE_PRBS, 0x3)
+    follow = env.section(4, 0x3)
+    section_id = section.desc.section_id
+    late = stale_beats(env, (section_id - 3) & 0xFFFF)
+    junk = 0
+    own = section.beats[1]
+    if after:
+        late += stale_beats(env, (section_id - 2) & 0xFFFF)
+        junk = max(0, second + 150 - len(late))
+        late += junk_beats(env, junk)
+        own = section_beats(section_id, section.data[1][:40])
+    await preload(env, {0: section.beats[0] + follow.beats[0],
+                        1: late + own + follow.beats[1]})
+    env.send_desc(section.desc)
+    env.send_desc(follow.desc)
+    await env.drain(quiet=second + 64, limit=10_000)
+    result = await env.finish(log=dut._log)
+
+    errors = []
+    name = f"stale_{'after' if after else 'before'}_window{window}"
+    check_gaps(env, second, errors, name)
+    absent = [s.absent for s in result.sections]
+    expected = [{1: "late"}, {}] if after else [{}, {}]
+    if absent != expected:
+        errors.append(f"model absence {absent}, the test meant {expected}")
+    stale = 2 if after else 1
+    if result.counters["stale[1]"] != (stale, stale):
+        errors.append(f"model counts {result.counters['stale[1]']} stale, expected {stale}")
+    if result.counters["unmarked[1]"] != (junk, junk):
+        errors.append(f"model counts {result.counters['unmarked[1]']} unmarked, "
+                      f"expected {junk}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(**watchdog(8_000))
+async def test_stale_drains_before_second_expiry_512(dut):
+    """A 273-PRB stale section drains and source 1 pairs, WINDOW 512."""
+    await stale_then_own_run(dut, 57, 512, after=False)
+
+
+@cocotb.test(**watchdog(8_000))
+async def test_stale_drains_before_second_expiry_small(dut):
+    """A 273-PRB stale section drains and source 1 pairs, WINDOW 16."""
+    await stale_then_own_run(dut, 58, SMALL_WINDOW, after=False)
+
+
+@cocotb.test(**watchdog(10_000))
+async def test_own_mark_after_second_expiry_512(dut):
+    """Source 1's marked beat comes after the second expiry, WINDOW 512."""
+    await stale_then_own_run(dut, 59, 512, after=True)
+
+
+@cocotb.test(**watchdog(10_000))
+async def test_own_mark_after_second_expiry_small(dut):
+    """Source 1's marked beat comes after the second expiry, WINDOW 16."""
+    await stale_then_own_run(dut, 60, SMALL_WINDOW, after=True)
