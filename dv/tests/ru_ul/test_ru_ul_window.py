@@ -39,7 +39,7 @@ async def preload(env, plan):
     await env.cycles(PRELOAD_CYCLES)
 
 
-def check_gaps(env, second, errors, name):
+def check_gaps(env, second, errors, name, held=False):
     """The next output beat is issued no later than the cycle after the
     count reaches the second expiry, and every cycle counts while a source
     streams and the output is ready. The count also clears in the cycle a
@@ -48,15 +48,20 @@ def check_gaps(env, second, errors, name):
     by a constant, so the gaps are those of the issue. The first beat is
     measured from the first descriptor's acceptance, with OUTPUT_SLACK
     cycles for the queue and output latency that the specification leaves
-    free."""
+    free. With held true a source holds the first section with a beat at
+    its head in every cycle, so the count must reach the second expiry
+    before its first beat."""
     beats = env.epoch_beats()
     worst = 0
     if beats:
         wait = beats[0].valid_cycle - env.desc.accepted[0].cycle
-        worst = wait
+        figure(env.dut._log, f"{name}_first_beat_wait_cycles", wait)
         if wait > second + OUTPUT_SLACK:
             errors.append(f"{name}: first output beat {wait} cycles after the first "
                           f"descriptor, bound {second + OUTPUT_SLACK}")
+        if held and wait < second:
+            errors.append(f"{name}: first output beat {wait} cycles after the first "
+                          f"descriptor, before the second expiry at a count of {second}")
     for before, beat in zip(beats, beats[1:]):
         first = unpack_ul_user(beat.tuser)["mark"]
         limit = second + (2 if first else 1)
@@ -229,7 +234,7 @@ async def babble_run(dut, seed, window):
     errors = []
     if len(env.epoch_beats()) != 8 * 40:
         errors.append(f"{len(env.epoch_beats())} output beats, expected {8 * 40}")
-    check_gaps(env, second, errors, f"babble_window{window}")
+    check_gaps(env, second, errors, f"babble_window{window}", held=True)
     late = [section.absent for section in result.sections]
     figure(dut._log, f"babble_window{window}_absent", late)
     if result.counters["unmarked[2]"] != (5_000, 5_000):
@@ -251,6 +256,32 @@ async def test_babble_window_512(dut):
 async def test_babble_small_window(dut):
     """Junk without a pause at two masked sources, WINDOW 16."""
     await babble_run(dut, 56, SMALL_WINDOW)
+
+
+@cocotb.test(**watchdog(70_000))
+async def test_babble_window_max(dut):
+    """WINDOW 65535: source 1 streams unmarked beats without a pause, so
+    the section waits until the count reaches 66629, beyond 16 bits, and
+    then completes with source 1 absent and every junk beat counted."""
+    env = RuEnv(dut, seed=61, max_cycles=70_000)
+    await env.start()
+    await env.set_window(65535)
+    second = second_expiry(env, 65535)
+    section = env.section(STALE_PRBS, 0x3)
+    junk = second + 300
+    await preload(env, {0: section.beats[0], 1: junk_beats(env, junk)})
+    env.send_desc(section.desc)
+    await env.drain(quiet=256, limit=69_000)
+    result = await env.finish(log=dut._log)
+
+    errors = []
+    check_gaps(env, second, errors, "babble_window65535", held=True)
+    if result.sections[0].absent != {1: "late"}:
+        errors.append(f"model absence {result.sections[0].absent}")
+    if result.counters["unmarked[1]"] != (junk, junk):
+        errors.append(f"model counts {result.counters['unmarked[1]']} unmarked, "
+                      f"expected {junk}")
+    assert not errors, "\n".join(errors)
 
 
 async def stale_then_own_run(dut, seed, window, after):
@@ -286,7 +317,7 @@ async def stale_then_own_run(dut, seed, window, after):
 
     errors = []
     name = f"stale_{'after' if after else 'before'}_window{window}"
-    check_gaps(env, second, errors, name)
+    check_gaps(env, second, errors, name, held=after)
     absent = [s.absent for s in result.sections]
     expected = [{1: "late"}, {}] if after else [{}, {}]
     if absent != expected:
