@@ -294,6 +294,44 @@ The uplink features are listed below.
        ``test_ru_ul_review.test_ru5_skew_200``,
        ``test_ru_ul_review.test_ru5_skew_600``
      - ``c_src_fifo_full``
+   * - A source port takes exactly C beats with no section active and
+       with its section held by a silent masked source, and a lead of
+       C - 5, C - 1 and C + 1 beats at one beat a cycle
+     - 4.2, 4.6
+     - ``test_ru_ul_capacity.test_capacity_no_section``,
+       ``test_ru_ul_capacity.test_capacity_masked_source_waiting``,
+       ``test_ru_ul_capacity.test_skew_depth_less_head_latency``,
+       ``test_ru_ul_capacity.test_skew_depth_less_one``,
+       ``test_ru_ul_capacity.test_skew_depth_plus_one``
+     - ``c_src_fifo_full``
+   * - WINDOW of 0 and 1 with a source stopping in mid-section, held by
+       persistence and 12 cycles behind, WINDOW of 65535 with a source
+       3000 cycles behind, and lowered during a count below and above it
+     - 4.4, 5
+     - ``test_ru_ul_window.test_window_zero``,
+       ``test_ru_ul_window.test_window_one``,
+       ``test_ru_ul_window.test_window_max_late_source_pairs``,
+       ``test_ru_ul_window.test_window_max_written_down``
+     - ``c_window_zero``, ``c_window_written_in_count``,
+       ``c_window_below_count``
+   * - Second expiry against unmarked beats without a pause and a
+       273-PRB stale section followed by unmarked beats, at WINDOW 16,
+       512 and 65535, with the wait for each output beat bounded by the
+       second expiry
+     - 4.4, 4.6
+     - ``test_ru_ul_window.test_babble_window_512``,
+       ``test_ru_ul_window.test_babble_small_window``,
+       ``test_ru_ul_window.test_babble_window_max``
+     - ``c_window_expiry``
+   * - A late source whose stale section drains before the second expiry
+       pairs, and one whose marked beat comes after it is absent and its
+       own section is discarded without a count
+     - 4.4, 5
+     - ``test_ru_ul_window.test_stale_drains_before_second_expiry_512``,
+       ``test_ru_ul_window.test_stale_drains_before_second_expiry_small``,
+       ``test_ru_ul_window.test_own_mark_after_second_expiry_512``,
+       ``test_ru_ul_window.test_own_mark_after_second_expiry_small``
+     - ``c_window_expiry``
    * - Output backpressure with the output FIFO full, credits exhausted
      - 4.6
      - ``test_ru_ul_random.test_random_traffic``,
@@ -762,8 +800,13 @@ The cases below are not tested or are tested only in part.
   is measured only for UL_BEATS, by the reads of
   ``test_registers_in_traffic``. The other counters are read with the
   block quiet.
-* The top-level tests set CTRL.WINDOW to at most 1000 cycles. Values near
-  65535 and a count held at its limit are not reached.
+* CTRL.WINDOW is set to 65535 by three top-level tests, and one of them
+  takes the count to the second expiry at 66629. A count held at its
+  limit of 131071 is not reached, because both thresholds lie below it.
+* A lead of C - 1 beats between two sources at one beat a cycle fills the
+  leading port to C, because the laggard's beats are popped only once
+  they reach the head. ``test_skew_depth_less_one`` therefore fails
+  against Section 4.6 and is listed as a known failure.
 * The case of an engine fed by the uplink output and not reset with it
   (Section 6) is an integration rule and is not simulated.
 * The netlist suite ``ru_gls`` runs under ``make gls`` and is not part of
