@@ -332,6 +332,17 @@ The uplink features are listed below.
        ``test_ru_ul_window.test_own_mark_after_second_expiry_512``,
        ``test_ru_ul_window.test_own_mark_after_second_expiry_small``
      - ``c_window_expiry``
+   * - An absent source discarding the tail of its paired section without
+       a count and the unmarked beats after its TLAST with one
+     - 4.4, 7.3
+     - ``test_ru_ul_window.test_absent_tail_and_junk``
+     - ``c_absent_discards``
+   * - Reset while a section counts towards its second expiry, with
+       WINDOW written in the first cycle after it and the persistence of
+       an absent source ended by it
+     - 4.4, 6
+     - ``test_ru_ul_window.test_reset_in_second_expiry_count``
+     - ``c_reset_in_section``
    * - Output backpressure with the output FIFO full, credits exhausted
      - 4.6
      - ``test_ru_ul_random.test_random_traffic``,

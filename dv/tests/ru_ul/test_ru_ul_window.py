@@ -353,3 +353,88 @@ async def test_own_mark_after_second_expiry_512(dut):
 async def test_own_mark_after_second_expiry_small(dut):
     """Source 1's marked beat comes after the second expiry, WINDOW 16."""
     await stale_then_own_run(dut, 60, SMALL_WINDOW, after=True)
+
+
+# =============================================================================
+# Junk while absent
+# =============================================================================
+
+@cocotb.test(**watchdog(3_000))
+async def test_absent_tail_and_junk(dut):
+    """WINDOW 64: source 1 pairs, stops after 4 beats of its 10-beat section
+    and is made absent. While the 300-beat section is still active it sends
+    the other 6 beats, through TLAST, and 5 unmarked beats. The tail is
+    discarded without a count and the 5 beats are counted unmarked."""
+    env = RuEnv(dut, seed=62, max_cycles=3_000)
+    await env.start()
+    await env.set_window(64)
+    section = env.section(150, 0x3)
+    env.send_desc(section.desc)
+    env.send_beats(0, section.beats[0])
+    own = section_beats(section.desc.section_id, section.data[1][:10])
+    env.send_beats(1, own[:4])
+    tail = own[4:] + junk_beats(env, 5)
+    tail[0].gap = 200
+    env.send_beats(1, tail)
+    await env.drain(quiet=128)
+    result = await env.finish(log=dut._log)
+
+    errors = []
+    taken = [item.cycle for item in env.accepted(1)]
+    last_out = env.epoch_beats()[-1].valid_cycle
+    if taken[-1] + 16 > last_out:
+        errors.append(f"the last junk beat was taken in cycle {taken[-1]}, too close to the "
+                      f"end of the section in cycle {last_out}")
+    for name, value in (("late[1]", 1), ("unmarked[1]", 5), ("short[1]", 0)):
+        if result.counters[name] != (value, value):
+            errors.append(f"model counts {name} {result.counters[name]}, expected {value}")
+    assert not errors, "\n".join(errors)
+
+
+# =============================================================================
+# Reset
+# =============================================================================
+
+@cocotb.test(**watchdog(4_000))
+async def test_reset_in_second_expiry_count(dut):
+    """WINDOW 16. Source 1 is made absent in a section of sources 0 and 1
+    and stays silent. A section of sources 0 and 2 is then counting towards
+    its second expiry against unmarked beats at source 2 when the block is
+    reset. In the first cycle after the reset WINDOW is written to 100,
+    and a section of sources 0 and 1 with source 1 silent waits out that
+    window, because the reset ended the persistence of source 1."""
+    env = RuEnv(dut, seed=63, max_cycles=4_000)
+    await env.start()
+    await env.set_window(SMALL_WINDOW)
+    second = second_expiry(env, SMALL_WINDOW)
+
+    first = env.section(2, 0x3)
+    env.send(first, sources=(0,))
+    await env.output_count(4, limit=200)
+    held = env.section(4, 0x5)
+    env.send_beats(2, junk_beats(env, 3_000))
+    await env.cycles(200)
+    env.send(held, sources=(0,))
+    await env.cycles(second // 2)
+
+    errors = []
+    if len(env.epoch_beats()) != 4:
+        errors.append(f"{len(env.epoch_beats())} beats before the reset, expected the 4 of "
+                      "the first section")
+    await env.reset(cycles=4)
+    await env.set_window(100)
+
+    after = env.section(2, 0x3)
+    env.send(after, sources=(0,))
+    await env.drain(quiet=256)
+    result = await env.finish(log=dut._log)
+
+    marked = env.accepted(0)[0].cycle
+    wait = env.epoch_beats()[0].valid_cycle - marked
+    figure(dut._log, "window_after_reset_first_beat_wait_cycles", wait)
+    if not 100 <= wait <= 100 + OUTPUT_SLACK:
+        errors.append(f"first beat after the reset {wait} cycles after the marked beat of "
+                      "source 0, window 100")
+    if result.sections[0].absent != {1: "late"}:
+        errors.append(f"model absence {result.sections[0].absent}")
+    assert not errors, "\n".join(errors)
