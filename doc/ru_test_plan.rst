@@ -536,6 +536,34 @@ Both simulators printed the same values.
    * - ``window_lowered_first_beat_after_write_cycles``
      - 7
      - First beat after WINDOW is lowered below the count, at most 16
+   * - ``skew123_stall_cycles``, ``skew127_stall_cycles``,
+       ``skew129_stall_cycles``
+     - [0, 0], [1, 0], [3, 0]
+     - Stall cycles of the leading and lagging source at a lead of C - 5,
+       C - 1 and C + 1 beats, with the 132-beat port
+   * - ``window_max_lowered_first_beat_after_write_cycles``
+     - 7
+     - First beat after WINDOW 65535 is lowered to 1000 with the count near
+       1500, at most 16
+   * - ``window_lowered_above_count_first_beat_cycles``
+     - 809
+     - First beat after the marked beat of the waiting source, WINDOW
+       lowered to 800 with the count near 300, from 800 to 816
+   * - ``babble_window512_longest_output_gap_cycles``,
+       ``babble_window16_longest_output_gap_cycles``
+     - 1607, 1111
+     - Longest gap between output beats with two masked sources sending
+       junk without a pause, at most the second expiry (1606 and 1110)
+       and two cycles
+   * - ``babble_window65535_first_beat_wait_cycles``
+     - 66636
+     - First beat after the descriptor at WINDOW 65535, from the second
+       expiry (66629) to 16 cycles after it
+   * - ``window_after_reset_first_beat_wait_cycles``
+     - 109
+     - First beat after the marked beat of the waiting source, with
+       WINDOW written to 100 in the first cycle after a reset, from 100 to
+       116
 
 4 Coverage
 ==========
