@@ -4,6 +4,7 @@
 
 import cocotb
 
+from model.ru_ul_model import RuConfig
 from tb import ru_regs
 from tb.ru_ul_env import RuEnv, figure, watchdog
 
@@ -14,6 +15,7 @@ HOLD_CYCLES   = 120
 # earlier than the head, so a lead of C - 5 beats is the largest that no
 # implementation may stall
 HEAD_LIMIT    = 4
+DEPTH         = RuConfig.DEFAULT.src_fifo_depth
 
 
 async def fifo_depth(env, errors):
@@ -138,7 +140,7 @@ async def test_skew_depth_less_head_latency(dut):
     """Source 0 leads source 1 by C - 5 beats at one beat a cycle. Source
     0's port then holds at most C - 5 beats and the 4 of source 1's head
     latency, fewer than C, so no source sees TREADY low."""
-    depth = 128
+    depth = DEPTH
     lead = depth - 1 - HEAD_LIMIT
     _, stalls, errors = await skew_pair(dut, 43, lead)
     figure(dut._log, f"skew{lead}_stall_cycles", stalls)
@@ -153,7 +155,7 @@ async def test_skew_depth_plus_one(dut):
     """Source 0 leads source 1 by C + 1 beats at one beat a cycle. Source 0's
     port would need more than C beats, so it sees TREADY low and source 1
     never does."""
-    depth = 128
+    depth = DEPTH
     _, stalls, errors = await skew_pair(dut, 44, depth + 1)
     figure(dut._log, f"skew{depth + 1}_stall_cycles", stalls)
     if not stalls[0]:
@@ -168,7 +170,7 @@ async def test_skew_depth_plus_one(dut):
 async def test_skew_depth_less_one(dut):
     """Source 0 leads source 1 by C - 1 beats at one beat a cycle, a skew of
     fewer than C beats, which causes no backpressure on either source."""
-    depth = 128
+    depth = DEPTH
     _, stalls, errors = await skew_pair(dut, 45, depth - 1)
     figure(dut._log, f"skew{depth - 1}_stall_cycles", stalls)
     if any(stalls):
