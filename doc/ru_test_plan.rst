@@ -306,6 +306,55 @@ The uplink features are listed below.
        ``test_ru_ul_review.test_ru5_skew_200``,
        ``test_ru_ul_review.test_ru5_skew_600``
      - ``c_src_fifo_full``
+   * - A source port takes exactly C beats with no section active and
+       with its section held by a silent masked source, and a lead of
+       C - 5, C - 1 and C + 1 beats at one beat a cycle
+     - 4.2, 4.6
+     - ``test_ru_ul_capacity.test_capacity_no_section``,
+       ``test_ru_ul_capacity.test_capacity_masked_source_waiting``,
+       ``test_ru_ul_capacity.test_skew_depth_less_head_latency``,
+       ``test_ru_ul_capacity.test_skew_depth_less_one``,
+       ``test_ru_ul_capacity.test_skew_depth_plus_one``
+     - ``c_src_fifo_full``
+   * - WINDOW of 0 and 1 with a source stopping in mid-section, held by
+       persistence and 12 cycles behind, WINDOW of 65535 with a source
+       3000 cycles behind, and lowered during a count below and above it
+     - 4.4, 5
+     - ``test_ru_ul_window.test_window_zero``,
+       ``test_ru_ul_window.test_window_one``,
+       ``test_ru_ul_window.test_window_max_late_source_pairs``,
+       ``test_ru_ul_window.test_window_max_written_down``
+     - ``c_window_zero``, ``c_window_written_in_count``,
+       ``c_window_below_count``
+   * - Second expiry against unmarked beats without a pause and a
+       273-PRB stale section followed by unmarked beats, at WINDOW 16,
+       512 and 65535, with the wait for each output beat bounded by the
+       second expiry
+     - 4.4, 4.6
+     - ``test_ru_ul_window.test_babble_window_512``,
+       ``test_ru_ul_window.test_babble_small_window``,
+       ``test_ru_ul_window.test_babble_window_max``
+     - ``c_window_expiry``
+   * - A late source whose stale section drains before the second expiry
+       pairs, and one whose marked beat comes after it is absent and its
+       own section is discarded without a count
+     - 4.4, 5
+     - ``test_ru_ul_window.test_stale_drains_before_second_expiry_512``,
+       ``test_ru_ul_window.test_stale_drains_before_second_expiry_small``,
+       ``test_ru_ul_window.test_own_mark_after_second_expiry_512``,
+       ``test_ru_ul_window.test_own_mark_after_second_expiry_small``
+     - ``c_window_expiry``
+   * - An absent source discarding the tail of its paired section without
+       a count and the unmarked beats after its TLAST with one
+     - 4.4, 7.3
+     - ``test_ru_ul_window.test_absent_tail_and_junk``
+     - ``c_absent_discards``
+   * - Reset while a section counts towards its second expiry, with
+       WINDOW written in the first cycle after it and the persistence of
+       an absent source ended by it
+     - 4.4, 6
+     - ``test_ru_ul_window.test_reset_in_second_expiry_count``
+     - ``c_reset_in_section``
    * - Output backpressure with the output FIFO full, credits exhausted
      - 4.6
      - ``test_ru_ul_random.test_random_traffic``,
@@ -506,6 +555,34 @@ Both simulators printed the same values.
    * - ``window_lowered_first_beat_after_write_cycles``
      - 7
      - First beat after WINDOW is lowered below the count, at most 16
+   * - ``skew123_stall_cycles``, ``skew127_stall_cycles``,
+       ``skew129_stall_cycles``
+     - [0, 0], [1, 0], [3, 0]
+     - Stall cycles of the leading and lagging source at a lead of C - 5,
+       C - 1 and C + 1 beats, with the 132-beat port
+   * - ``window_max_lowered_first_beat_after_write_cycles``
+     - 7
+     - First beat after WINDOW 65535 is lowered to 1000 with the count near
+       1500, at most 16
+   * - ``window_lowered_above_count_first_beat_cycles``
+     - 809
+     - First beat after the marked beat of the waiting source, WINDOW
+       lowered to 800 with the count near 300, from 800 to 816
+   * - ``babble_window512_longest_output_gap_cycles``,
+       ``babble_window16_longest_output_gap_cycles``
+     - 1607, 1111
+     - Longest gap between output beats with two masked sources sending
+       junk without a pause, at most the second expiry (1606 and 1110)
+       and two cycles
+   * - ``babble_window65535_first_beat_wait_cycles``
+     - 66636
+     - First beat after the descriptor at WINDOW 65535, from the second
+       expiry (66629) to 16 cycles after it
+   * - ``window_after_reset_first_beat_wait_cycles``
+     - 109
+     - First beat after the marked beat of the waiting source, with
+       WINDOW written to 100 in the first cycle after a reset, from 100 to
+       116
 
 4 Coverage
 ==========
@@ -784,8 +861,12 @@ The cases below are not tested or are tested only in part.
   is measured only for UL_BEATS, by the reads of
   ``test_registers_in_traffic``. The other counters are read with the
   block quiet.
-* The top-level tests set CTRL.WINDOW to at most 1000 cycles. Values near
-  65535 and a count held at its limit are not reached.
+* CTRL.WINDOW is set to 65535 by three top-level tests, and one of them
+  takes the count to the second expiry at 66629. A count held at its
+  limit of 131071 is not reached, because both thresholds lie below it.
+* ``test_skew_depth_less_one`` still expects no backpressure at a lead of
+  C - 1 beats, against the C - 5 that Sections 4.2 and 4.6 now allow, and
+  is listed as a known failure.
 * An engine fed by the uplink output and not reset with it (Section 6) is
   simulated only with its descriptors at most four sections ahead of the
   link, which keeps the sections lost to the reset within the engine's tag
