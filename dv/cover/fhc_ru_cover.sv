@@ -102,7 +102,9 @@ module fhc_ru_cover
     input logic                            ul_credit_ok,
     input logic                            window_counting,
     input logic                            window_expire,
-    input logic [WINDOW_W-1:0]             window_count,
+    input logic                            window_second,
+    input logic [WINDOW_W:0]               window_count,
+    input logic [SOURCES-1:0]              src_own,
     input logic                            sum_valid,
     input logic [SHIFT_W-1:0]              sum_shift,
     input logic [BEAT_COMPS-1:0][SUM_W-1:0] sum_value,
@@ -237,7 +239,7 @@ module fhc_ru_cover
   logic blocker_arrives;
 
   assign window_due = section_on && ul_credit_ok && head_valid != '0
-                    && (WINDOW_W + 1)'(window_count) + 1'b1 >= (WINDOW_W + 1)'(ctrl.window);
+                    && (WINDOW_W + 2)'(window_count) + 1'b1 >= (WINDOW_W + 2)'(ctrl.window);
   assign blocker_arrives = (src_block_q & head_valid & ~head_valid_q) != '0;
 
   // Sums at the ends of the range, which the shift of 2 brings back inside it
@@ -502,6 +504,15 @@ module fhc_ru_cover
     (src_made_late & src_discard) != '0);
   c_absent_discards : cover property (@(posedge clk) disable iff (!rst_n)
     (src_absent & src_discard_pop) != '0);
+  c_second_expiry : cover property (@(posedge clk) disable iff (!rst_n) window_second);
+  c_second_expiry_head_beat : cover property (@(posedge clk) disable iff (!rst_n)
+    window_second && (src_made_late & head_valid) != '0);
+  c_second_expiry_in_stale_discard : cover property (@(posedge clk) disable iff (!rst_n)
+    window_second && (src_made_late & src_discard) != '0);
+  c_absent_junk_counted : cover property (@(posedge clk) disable iff (!rst_n)
+    (src_absent & src_discard_pop & ~head_mark & ~src_own & ~src_discard) != '0);
+  c_absent_own_section : cover property (@(posedge clk) disable iff (!rst_n)
+    (src_absent & src_discard_pop & src_own) != '0);
   c_absent_stops_at_mark : cover property (@(posedge clk) disable iff (!rst_n)
     (src_absent & head_valid & head_mark & ~src_paired) != '0);
   c_persist_absent : cover property (@(posedge clk) disable iff (!rst_n)
@@ -640,7 +651,9 @@ bind fhc_ru_top fhc_ru_cover #(
     .ul_credit_ok        (u_align.credit_ok),
     .window_counting     (u_align.counting),
     .window_expire       (u_align.expire),
+    .window_second       (u_align.second_expiry),
     .window_count        (u_align.count_q),
+    .src_own             (u_align.own_q),
     .sum_valid           (u_sum.valid_c),
     .sum_shift           (u_sum.meta_c.shift),
     .sum_value           (u_sum.sum_c),
