@@ -598,6 +598,10 @@ masked source                           on through its TLAST or up to the
 Second expiry in the cycle the          The source does not block in that
 source's own marked beat is at its      cycle, so it pairs
 head
+Second expiry in the cycle a marked     The source is made absent by the
+beat of a later section (d from 1 to    expiry and counted in both UL_LOST
+32767) reaches the source's head        and UL_LATE. The beat stays at its
+                                        head for a later descriptor
 A late section that arrives after its   Its marked beat is stale for the
 section is complete                     next section (Section 4.4)
 Lost source section                     The next section's marked beat gives
