@@ -24,12 +24,6 @@ ROUND_BASE     = 15
 SAMPLE_MIN     = -32768
 SAMPLE_MAX     = 32767
 
-# Cycles from an event (the last beat of a transfer, or the cycle after a
-# CLEAR_BEAMS access phase) after which a PRB whose last sample beat is
-# accepted must see it. The sequencer can only start such a PRB after a
-# boundary that follows the event.
-WRITE_SLACK    = 8
-
 
 @dataclass(frozen=True)
 class BfwConfig:
@@ -459,6 +453,40 @@ class Ingress:
 # Weight port and beam table
 # =============================================================================
 
+# A write is made at the first PRB boundary after its transfer's last beat
+# (Beam table, Section 6.2), and a clear at the first one from the cycle after
+# its CLEAR_BEAMS access phase (Section 6.3), so both apply after the cycle
+# of the event. A PRB issues its first step only after its last sample beat is
+# taken, and a boundary comes between any event and that step, so the PRB
+# must see every event of an earlier cycle than that beat. An event in the
+# same cycle may be seen or not.
+#
+# A pass's results reach a result slot D cycles after its last step
+# (Section 5.2), so a PRB of L layers issues its first step at least
+# L - 1 + D cycles before its first output beat is valid, and an event it
+# sees came at least two cycles before that step. The upper bound keeps two
+# cycles in hand.
+RESULT_DELAY   = 7
+UPPER_MARGIN   = 2
+
+
+def latest_seen(first_valid, layers):
+    """Last cycle of an event that a PRB of L layers whose first output beat
+    is valid in first_valid can see."""
+    return first_valid - layers - RESULT_DELAY - 1 + UPPER_MARGIN
+
+
+def events_forced(cycles, ready_cycle):
+    """Number of events, from their sorted cycles, that a PRB whose last
+    sample beat came in ready_cycle must see."""
+    return int(np.searchsorted(cycles, ready_cycle, side="left"))
+
+
+def events_possible(cycles, first_valid, layers):
+    """Number of events, from their sorted cycles, that a PRB may see."""
+    return int(np.searchsorted(cycles, latest_seen(first_valid, layers), side="right"))
+
+
 @dataclass
 class TableEvent:
     kind: str
@@ -466,11 +494,6 @@ class TableEvent:
     beam: int = -1
     row: np.ndarray = None
     racing: bool = False
-
-    @property
-    def effect(self):
-        """First cycle from which the event can apply."""
-        return self.cycle + 1 if self.kind == "clear" else self.cycle
 
 
 class WeightPort:
@@ -514,7 +537,9 @@ class BeamTable:
     A write whose last beat came no later than a clear's access phase and
     that the weight port's TREADY does not show as written before it races
     the clear: it is written and cleared, or discarded. Its state stays in
-    the sequence, and the counters allow both outcomes."""
+    the sequence, and the counters allow both outcomes. A PRB that must see
+    such a write sees it or the clear after it, because a discarded write
+    ends at the boundary where the clear applies."""
 
     def __init__(self, cfg, writes, clears, ready_cycles=None):
         self.cfg = cfg
@@ -541,7 +566,7 @@ class BeamTable:
             for beam in self.loaded:
                 self.history[beam].append((index, None))
             self.loaded = set()
-        self.effects = np.asarray([event.effect for event in self.events], dtype=np.int64)
+        self.cycles = np.asarray([event.cycle for event in self.events], dtype=np.int64)
 
     @property
     def states(self):
@@ -572,16 +597,26 @@ class BeamTable:
                 rows[layer] = row
         return rows, unloaded
 
-    def forced(self, cycle, slack=WRITE_SLACK):
-        """Lowest state a PRB whose last sample beat came in cycle may use."""
-        count = int(np.searchsorted(self.effects, cycle - slack, side="right"))
-        if count and self.events[count - 1].racing:
-            count -= 1
-        return count
+    def forced(self, ready_cycle):
+        """Lowest state a PRB whose last sample beat came in ready_cycle may use."""
+        return events_forced(self.cycles, ready_cycle)
 
-    def allowed(self, cycle):
-        """Highest state a PRB whose first output beat is valid in cycle may use."""
-        return int(np.searchsorted(self.effects, cycle, side="left"))
+    def possible(self, first_valid, layers):
+        """Highest state a PRB of L layers whose first output beat is valid
+        in first_valid may use."""
+        return events_possible(self.cycles, first_valid, layers)
+
+
+def _spans(states):
+    """Sorted states as runs, such as 3-5, 9."""
+    runs = []
+    for state in states:
+        if runs and state == runs[-1][1] + 1:
+            runs[-1][1] = state
+        else:
+            runs.append([state, state])
+    text = ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in runs)
+    return text or "none"
 
 
 def _seen_ready(ready, start, end):
@@ -622,13 +657,12 @@ class EpochResult:
 class Scoreboard:
     """Compares the output beats of one epoch with the jobs of the model.
     Each PRB must equal its job under one beam-table state, the states never
-    go backwards from one PRB to the next, and a state is bounded below by
-    the events that came WRITE_SLACK cycles before the PRB's last sample beat
-    and above by the first output beat of the PRB."""
+    go backwards from one PRB to the next, and a state holds every event
+    before the PRB's last sample beat and none after the latest cycle that
+    its first output beat allows."""
 
-    def __init__(self, cfg, slack=WRITE_SLACK, max_errors=40):
+    def __init__(self, cfg, max_errors=40):
         self.cfg = cfg
-        self.slack = slack
         self.max_errors = max_errors
 
     def check(self, jobs, table, beats, complete=True) -> EpochResult:
@@ -644,16 +678,17 @@ class Scoreboard:
         previous = 0
         candidates = []
         for number, (job, observed) in enumerate(zip(jobs, groups)):
-            low = max(previous, table.forced(job.ready_cycle, self.slack))
-            high = table.allowed(observed[0].valid_cycle)
+            low = max(previous, table.forced(job.ready_cycle))
+            high = table.possible(observed[0].valid_cycle, job.layers)
             if low > high:
-                errors.append(f"PRB {number} (section {job.section_id:#x} PRB {job.prb}): "
-                              f"must use state {low} or later but started before it "
-                              f"(state {high})")
+                errors.append(f"PRB {number} (section {job.section_id:#x} PRB {job.prb}, "
+                              f"L {job.layers}, last sample beat {job.ready_cycle}, first "
+                              f"output {observed[0].valid_cycle}): must use state {low} or "
+                              f"later but its output allows state {high} at most")
                 low = high = max(previous, min(low, high))
             found, matching = self._search(table, job, observed, low, high)
             if found is None:
-                errors.append(self._describe(number, table, job, observed, low))
+                errors.append(self._describe(number, table, job, observed, low, high))
                 found = low
                 matching = [low]
             candidates.append((number, job, observed, matching))
@@ -695,11 +730,16 @@ class Scoreboard:
                     found = state
         return found, matching
 
-    def _describe(self, number, table, job, observed, state):
+    def _describe(self, number, table, job, observed, state, high):
         weights, _ = table.weights(job.beams, state)
         expected = expected_beats(self.cfg, job, weights)
+        _, elsewhere = self._search(table, job, observed, 0, table.states - 1)
+        cycles = [int(cycle) for cycle in table.cycles[max(state - 2, 0):high + 2]]
         head = (f"PRB {number} (section {job.section_id:#x} PRB {job.prb}, L {job.layers}, "
-                f"S {job.shift}) matches no table state in range, from state {state}:")
+                f"S {job.shift}, last sample beat {job.ready_cycle}, first output "
+                f"{observed[0].valid_cycle}) matches no table state from {state} to {high} "
+                f"(table events around them in cycles {cycles}), but matches states "
+                f"{_spans(elsewhere)}; from state {state}:")
         for re, (beat, (data, user, last)) in enumerate(zip(observed, expected)):
             if (beat.tdata, beat.tuser, beat.tlast) == (data, user, last):
                 continue
@@ -739,7 +779,7 @@ class EpochModel:
     """Model of one epoch built from its log: ingress jobs, beam table and
     the comparison of the output beats."""
 
-    def __init__(self, cfg, log, slack=WRITE_SLACK):
+    def __init__(self, cfg, log):
         self.cfg = cfg
         self.log = log
         self.ingress = Ingress(cfg)
@@ -756,7 +796,7 @@ class EpochModel:
         for tdata, tuser, tlast, cycle in log.weights:
             self.port.push_beat(tdata, tuser, tlast, cycle)
         self.table = BeamTable(cfg, self.port.writes, log.clears, log.weight_ready)
-        self.board = Scoreboard(cfg, slack)
+        self.board = Scoreboard(cfg)
         self.result = None
 
     @property

@@ -338,8 +338,13 @@ def test_table_states_and_clear():
     assert (table.row(1, 1) == 1).all() and (table.row(1, 2) == 2).all()
     assert table.row(1, 3) is None and (table.row(2, 4) == 3).all()
     assert table.racing == 0
-    assert table.forced(20 + 8) == 2 and table.forced(31 + 7) == 2 and table.forced(39) == 3
-    assert table.allowed(20) == 1 and table.allowed(21) == 2
+    assert [table.forced(cycle) for cycle in (10, 11, 20, 21, 30, 31, 40, 41)] == \
+        [0, 1, 1, 2, 2, 3, 3, 4]
+
+    # L = 1 reads events up to seven cycles before its first output, L = 16 up to 22
+    assert table.possible(26, 1) == 1 and table.possible(27, 1) == 2
+    assert table.possible(36, 1) == 2 and table.possible(37, 1) == 3
+    assert table.possible(51, 16) == 2 and table.possible(52, 16) == 3
 
 
 def test_write_racing_clear():
@@ -349,7 +354,8 @@ def test_write_racing_clear():
         port.push_beat(data, user, last, 50)
     table = BeamTable(cfg, port.writes, clears=[52], ready_cycles=[10, 49, 60])
     assert table.racing == 1 and table.events[0].racing
-    assert table.forced(100) == 2 and table.forced(52 + 8) == 0
+    assert table.forced(50) == 0 and table.forced(51) == 1
+    assert table.forced(52) == 1 and table.forced(53) == 2
     written = BeamTable(cfg, port.writes, clears=[52], ready_cycles=[51])
     assert written.racing == 0
 
@@ -358,8 +364,10 @@ def test_write_racing_clear():
 # Scoreboard
 # =============================================================================
 
-def scenario(seed=2):
-    """Two sections on beams 0 and 1 with a write of beam 1 in flight."""
+def scenario(seed=2, rewrite=8):
+    """A section of three PRBs of two layers on beams 0 and 1, whose last
+    sample beats come in cycles 4, 8 and 12, and a write of beam 1 whose
+    last beat comes in cycle rewrite."""
     cfg = SMALL
     rng = np.random.default_rng(seed)
     descs = [Descriptor(tag=0, layers=2, beams=(0, 1) + (0,) * 14, prb_count=3, section_id=1,
@@ -371,15 +379,14 @@ def scenario(seed=2):
         cycle += 1
         log.samples.append((tdata, tuser, tlast, cycle))
     rows = {key: rng.integers(-32768, 32768, size=(8, 2)) for key in ("a", "b", "c")}
-    for beam, key, at in ((0, "a", 0), (1, "b", 0), (1, "c", 6)):
+    for beam, key, at in ((0, "a", 0), (1, "b", 0), (1, "c", rewrite)):
         for data, user, last in transfer(cfg, beam, rows[key]):
             log.weights.append((data, user, last, at))
     return cfg, log, rows
 
 
-def output_for(cfg, model, states):
+def output_for(cfg, model, states, cycle=100):
     beats = []
-    cycle = 100
     for job, state in zip(model.jobs, states):
         weights, _ = model.table.weights(job.beams, state)
         for data, user, last in expected_beats(cfg, job, weights):
@@ -391,7 +398,7 @@ def output_for(cfg, model, states):
 def test_scoreboard_old_or_new():
     cfg, log, _ = scenario()
     model = EpochModel(cfg, log)
-    for states in ((2, 2, 3), (2, 3, 3), (3, 3, 3), (2, 2, 2)):
+    for states in ((2, 2, 3), (2, 3, 3), (3, 3, 3)):
         log.outputs = output_for(cfg, model, states)
         result = model.compare()
         assert not result.errors, (states, result.errors)
@@ -415,17 +422,63 @@ def test_scoreboard_rejects_backwards_and_mixed():
     assert model.compare().errors
 
 
-def test_scoreboard_forced_new_weights():
-    cfg, log, _ = scenario()
+@pytest.mark.parametrize("rewrite", [5, 7, 8, 11])
+def test_scoreboard_forced_new_weights(rewrite):
+    """A write whose last beat comes one to seven cycles before a PRB's last
+    sample beat must be seen by it."""
+    cfg, log, _ = scenario(rewrite=rewrite)
     model = EpochModel(cfg, log)
-    log.outputs = output_for(cfg, model, (2, 2, 2))
-    assert not model.compare().errors
-    late = [(d, u, l, c + 30) for d, u, l, c in log.samples]
-    log.samples[:] = late
-    model = EpochModel(cfg, log)
+    bound = [number for number, job in enumerate(model.jobs) if job.ready_cycle > rewrite]
+    assert bound == ([1, 2] if rewrite < 8 else [2])
     log.outputs = output_for(cfg, model, (2, 2, 2))
     errors = model.compare().errors
-    assert errors and "matches no table state" in errors[0]
+    assert [error.split()[1] for error in errors] == [str(number) for number in bound]
+    assert all("matches no table state from 3 to 3" in error for error in errors)
+    log.outputs = output_for(cfg, model, (2, 2, 3))
+    errors = model.compare().errors
+    assert [error.split()[1] for error in errors] == ["1"] * (rewrite < 8)
+
+
+def test_scoreboard_same_cycle_free():
+    """A write in the cycle of the last sample beat may be seen or not."""
+    cfg, log, _ = scenario(rewrite=12)
+    model = EpochModel(cfg, log)
+    for states in ((2, 2, 2), (2, 2, 3)):
+        log.outputs = output_for(cfg, model, states)
+        assert not model.compare().errors, states
+
+
+def test_scoreboard_too_new_for_output():
+    """A PRB of two layers whose first output beat is valid in cycle v can
+    see no write after cycle v - 8."""
+    cfg, log, _ = scenario()
+    model = EpochModel(cfg, log)
+    log.outputs = output_for(cfg, model, (3, 3, 3), cycle=16)
+    assert not model.compare().errors
+    log.outputs = output_for(cfg, model, (3, 3, 3), cycle=15)
+    errors = model.compare().errors
+    assert len(errors) == 1 and errors[0].startswith("PRB 0 ")
+    log.outputs = output_for(cfg, model, (2, 3, 3), cycle=15)
+    assert not model.compare().errors
+
+
+def test_scoreboard_racing_write():
+    """A write that races a clear is seen, or cleared with the rest, by a
+    PRB that must see it. The state without it is refused."""
+    cfg, log, _ = scenario(rewrite=6)
+    log.clears.append(9)
+    log.weight_ready[:] = [0, 1, 2]
+    model = EpochModel(cfg, log)
+    assert model.table.racing == 1
+    for states in ((2, 3, 4), (2, 4, 4)):
+        log.outputs = output_for(cfg, model, states)
+        assert not model.compare().errors, states
+    log.outputs = output_for(cfg, model, (2, 2, 4))
+    errors = model.compare().errors
+    assert len(errors) == 1 and errors[0].startswith("PRB 1 ")
+    log.outputs = output_for(cfg, model, (2, 3, 3))
+    errors = model.compare().errors
+    assert len(errors) == 1 and errors[0].startswith("PRB 2 ")
 
 
 def test_scoreboard_counts_and_order():
@@ -463,6 +516,6 @@ def test_unloaded_range():
     cfg, log, _ = scenario()
     log.weights[:] = [beat for beat in log.weights if beat[1] != 0]
     model = EpochModel(cfg, log)
-    log.outputs = output_for(cfg, model, (1, 1, 1))
+    log.outputs = output_for(cfg, model, (1, 1, 2))
     ranges = model.counter_ranges()
     assert ranges["unloaded"] == (3, 3)
