@@ -8,24 +8,16 @@ import cocotb
 import numpy as np
 
 from model import bfw_model
-from model.bfw_model import HALF_RES, PRB_RES, expected_beats, unpack_out_user
+from model.bfw_model import (HALF_RES, PRB_RES, events_forced, events_possible,
+                             expected_beats, unpack_out_user)
 from tb.bfw_checks import (check_section, expected_section, load_rows, raise_errors,
                            read_status, section_outputs, sticky_set)
 from tb.bfw_env import BfwEnv, watchdog
 from tb.signals import read_bit
 
 # =============================================================================
-# Timing rules
+# Run sizes and clear outcomes
 # =============================================================================
-
-# A PRB issues its first step only after its last sample beat is taken, so
-# every write whose last beat came before that beat applies first. A pass's
-# results reach a result slot D cycles after its last step, so the first
-# step comes at least L - 1 + D cycles before the first output beat, and a
-# write it reads came at least two cycles before that step. The upper bound
-# keeps two cycles in hand.
-RESULT_DELAY   = 7
-UPPER_MARGIN   = 2
 
 REWRITE_PRBS   = 320
 REWRITE_CYCLES = 24_000
@@ -86,11 +78,10 @@ class TableStates:
 
     def forced(self, ready_cycle):
         """Writes whose last beat came before the PRB's last sample beat."""
-        return int(np.searchsorted(self.cycles, ready_cycle, side="left"))
+        return events_forced(self.cycles, ready_cycle)
 
     def possible(self, first_valid, layers):
-        latest = first_valid - layers - RESULT_DELAY - 1 + UPPER_MARGIN
-        return int(np.searchsorted(self.cycles, latest, side="right"))
+        return events_possible(self.cycles, first_valid, layers)
 
 
 def beat_tuples(beats):
