@@ -753,8 +753,8 @@ class Scoreboard:
                 got = unpack_iq(beat.tdata, self.cfg.antennas)
                 want = unpack_iq(data, self.cfg.antennas)
                 antenna = int(np.argmax((got != want).any(axis=1)))
-                parts.append(f"antenna {antenna} {tuple(got[antenna])} expected "
-                             f"{tuple(want[antenna])}")
+                parts.append(f"antenna {antenna} {tuple(map(int, got[antenna]))} expected "
+                             f"{tuple(map(int, want[antenna]))}")
             return f"{head} beat {re} (cycle {beat.cycle}): " + ", ".join(parts)
         return f"{head} beat count"
 
@@ -773,6 +773,45 @@ class EpochLog:
     stats_clears: list = field(default_factory=list)
     outputs: list = field(default_factory=list)
     weight_ready: list = field(default_factory=list)
+
+    def to_record(self) -> dict:
+        """Plain lists for a JSON file: data words in hex, the TREADY-high
+        cycles of the weight port as inclusive runs."""
+        runs = []
+        for cycle in map(int, self.weight_ready):
+            if runs and cycle == runs[-1][1] + 1:
+                runs[-1][1] = cycle
+            else:
+                runs.append([cycle, cycle])
+
+        def beat(tdata, *rest):
+            return [f"{int(tdata):x}"] + [int(value) for value in rest]
+
+        return {
+            "descriptors": [beat(*item) for item in self.descriptors],
+            "samples": [beat(*item) for item in self.samples],
+            "weights": [beat(*item) for item in self.weights],
+            "clears": [int(cycle) for cycle in self.clears],
+            "stats_clears": [int(cycle) for cycle in self.stats_clears],
+            "outputs": [beat(out.tdata, out.tuser, out.tlast, out.valid_cycle, out.cycle)
+                        for out in self.outputs],
+            "weight_ready": runs}
+
+    @classmethod
+    def from_record(cls, record: dict) -> "EpochLog":
+        log = cls()
+        log.descriptors = [(int(tdata, 16), cycle) for tdata, cycle in record["descriptors"]]
+        log.samples = [(int(tdata, 16), tuser, tlast, cycle)
+                       for tdata, tuser, tlast, cycle in record["samples"]]
+        log.weights = [(int(tdata, 16), tuser, tlast, cycle)
+                       for tdata, tuser, tlast, cycle in record["weights"]]
+        log.clears = list(record["clears"])
+        log.stats_clears = list(record["stats_clears"])
+        log.outputs = [OutBeat(int(tdata, 16), tuser, tlast, valid, cycle)
+                       for tdata, tuser, tlast, valid, cycle in record["outputs"]]
+        log.weight_ready = [cycle for first, last in record["weight_ready"]
+                            for cycle in range(first, last + 1)]
+        return log
 
 
 class EpochModel:
