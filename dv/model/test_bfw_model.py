@@ -2,6 +2,10 @@
 # test_bfw_model.py : self-tests of the applicator reference model
 # =============================================================================
 
+import dataclasses
+import json
+import pathlib
+
 import numpy as np
 import pytest
 
@@ -519,3 +523,69 @@ def test_unloaded_range():
     log.outputs = output_for(cfg, model, (1, 1, 2))
     ranges = model.counter_ranges()
     assert ranges["unloaded"] == (3, 3)
+
+
+# =============================================================================
+# Recorded output
+# =============================================================================
+
+# Epoch recorded by test_bfw_small_rewrite.test_small_rewrite_near_boundaries
+# on both simulators, which wrote the same file
+RECORD = pathlib.Path(__file__).with_name("bfw_rewrite_record.json")
+
+
+def recorded():
+    record = json.loads(RECORD.read_text())
+    cfg = BfwConfig(antennas=record["antennas"])
+    return cfg, EpochLog.from_record(record["log"])
+
+
+def named_states(error):
+    """States that a scoreboard error says the PRB matches."""
+    text = error.split("but matches states ")[1].split(";")[0]
+    states = set()
+    for run in text.split(", "):
+        first, _, last = run.partition("-")
+        states.update(range(int(first), int(last or first) + 1))
+    return states
+
+
+def test_recorded_output_passes():
+    cfg, log = recorded()
+    model = EpochModel(cfg, log)
+    assert len(model.jobs) == 24 and len(log.outputs) == 24 * PRB_RES
+    assert not model.compare().errors
+
+
+def test_recorded_output_older_table_refused():
+    """Each PRB of the recorded output whose lower bound holds a write that
+    came 1 to 7 cycles before its last sample beat, given instead the output
+    of the table just before that write: the scoreboard refuses that PRB and
+    no other. The table it is given is no older than that of the PRB before,
+    so only the write timing rule can refuse it."""
+    cfg, log = recorded()
+    model = EpochModel(cfg, log)
+    matches = model.compare().matches
+    table = model.table
+    swapped = []
+    for number, job in enumerate(model.jobs):
+        low = table.forced(job.ready_cycle)
+        previous = matches[number - 1].state if number else 0
+        if not low or low - 1 < previous:
+            continue
+        if not 1 <= job.ready_cycle - table.cycles[low - 1] <= 7:
+            continue
+        weights, _ = table.weights(job.beams, low - 1)
+        older = expected_beats(cfg, job, weights)
+        part = slice(PRB_RES * number, PRB_RES * (number + 1))
+        if older == [(beat.tdata, beat.tuser, beat.tlast) for beat in log.outputs[part]]:
+            continue
+
+        changed = dataclasses.replace(log, outputs=list(log.outputs))
+        changed.outputs[part] = [dataclasses.replace(beat, tdata=data, tuser=user, tlast=last)
+                                 for beat, (data, user, last) in zip(log.outputs[part], older)]
+        errors = EpochModel(cfg, changed).compare().errors
+        assert len(errors) == 1 and errors[0].startswith(f"PRB {number} "), errors
+        assert low - 1 in named_states(errors[0])
+        swapped.append(number)
+    assert len(swapped) == 19, swapped
