@@ -18,15 +18,23 @@ one table state. ``make test-model`` runs its self-tests.
 The environment in ``dv/tb/bfw_env.py`` runs every agent on one cycle loop.
 It has sources for the descriptor, sample and weight ports with idle gaps,
 an output sink with seeded random TREADY, the APB master and a reset helper,
-and it keeps the handshake signals of every cycle for the rate
-measurements. A reset starts a new epoch. At the end of a test the model of
-each epoch is built from the transfers that were accepted, and each output
-PRB must equal its job under one table state. The state of a PRB may not be
-older than that of the PRB before it, must include every write or clear that
-came 8 cycles or more before the PRB's last sample beat, and may not include
-one that came after its first output beat. A write that may still have been
-staged when a CLEAR_BEAMS access took effect can be written or discarded, and
-the counters accept both outcomes. Beats of an epoch that a reset cut short
+and it keeps the handshake signals of every cycle for the rate measurements.
+A reset starts a new epoch. At the end of a test the model of each epoch is
+built from the transfers that were accepted, and each output PRB must equal
+its job under one table state. The state of a PRB may not be older than that
+of the PRB before it, and must include every write whose last beat, and
+every clear whose access phase, came before the PRB's last sample beat,
+because no step of the PRB can issue before that beat and both events apply
+at the first PRB boundary after their cycle (specification, Sections 6.2 and
+6.3). An event in the same cycle as that beat may be included or not. The
+state may not include an event that came later than L + 6 cycles before the
+PRB's first output beat, because the first step precedes that beat by at
+least L - 1 + D cycles (D = 7), an event it reads came at least two cycles
+before that step, and the bound keeps two cycles in hand. A write that may
+still have been staged when a CLEAR_BEAMS access took effect can be written
+or discarded, and the counters accept both outcomes. A PRB that must include
+such a write includes it or the clear, since a discarded write ends at the
+boundary where the clear applies. Beats of an epoch that a reset cut short
 must be a prefix of that epoch's expected beats. The counters are read over
 APB and compared modulo 2^counter_w.
 
@@ -354,6 +362,12 @@ buffer, the beam table and the egress around the unit.
    * - A beam in use rewritten once a PRB for 320 PRBs at L = 16 and L = 1, with the output ready and under 50% random backpressure: every PRB equal over both passes to exactly one allowed table, a mix failing; counters exact
      - 5.1, 6.2
      - ``test_bfw_table_race.test_rewrite_every_prb_l16``, ``test_rewrite_every_prb_l16_backpressure``, ``test_rewrite_every_prb_l1``, ``test_rewrite_every_prb_l1_backpressure``
+   * - Beams in use rewritten every few cycles at 8 antennas, last beats 1 to 7 cycles before the last sample beats of PRBs: every PRB on a table that the write timing allows; the epoch recorded for the model self-tests
+     - 6.2
+     - ``test_bfw_small_rewrite.test_small_rewrite_near_boundaries``
+   * - The scoreboard refuses each PRB of that recorded epoch that is given the table before a write whose last beat came 1 to 7 cycles before its last sample beat
+     - 6.2
+     - ``test_bfw_model.test_recorded_output_older_table_refused`` (model self-test)
    * - A transfer's last beat from 3 cycles before to 3 after a CLEAR_BEAMS access phase, each placement after a reset with an IRQ_ENABLE write in the first cycle after it, the sequencer idle and held inside a PRB: outcome, TREADY low from the cycle after the access phase, every counter, sticky bits, irq and the table read by the next PRBs
      - 6.3, 8
      - ``test_bfw_table_race.test_clear_sweep_idle``, ``test_bfw_table_race.test_clear_sweep_held``
@@ -363,12 +377,8 @@ the beam-limit and idle tests in ``bfw_mutant_kill`` (with a testbench at 40
 beams), the table race tests in ``bfw_table``, and the netlist tests in
 ``bfw_gls``, which ``make gls TOP=fhc_bfw_small`` runs.
 
-The rewrite tests bound the table of each PRB more tightly than the
-scoreboard of Section 1. Every write whose last beat came before the PRB's
-last sample beat must be in it, because no step of the PRB can issue
-before that beat, and no write whose last beat came later than L + 6
-cycles before the PRB's first output beat may be, because the first step
-precedes that beat by at least L - 1 + D cycles. A PRB whose bounds allow
+The rewrite tests bound the table of each PRB as the scoreboard of
+Section 1 does, and take the bounds from the model. A PRB whose bounds allow
 more than one table must equal exactly one of them over all 12 beats. The
 weight source queues a transfer only after s_axis_bfw_tready shows the
 last one written, so that the last beats fall at every phase of the PRB
