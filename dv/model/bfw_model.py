@@ -454,9 +454,9 @@ class Ingress:
 # =============================================================================
 
 # A write is made at the first PRB boundary after its transfer's last beat
-# (Beam table, Section 6.2), and a clear at the first one from the cycle after
-# its CLEAR_BEAMS access phase (Section 6.3), so both apply after the cycle
-# of the event. A PRB issues its first step only after its last sample beat is
+# (Beamforming Weight Applicator Interface, Section 6.2), and a clear at the
+# first one from the cycle after its CLEAR_BEAMS access phase (Section 6.3),
+# so both apply after the cycle of the event. A PRB issues its first step only after its last sample beat is
 # taken, and a boundary comes between any event and that step, so the PRB
 # must see every event of an earlier cycle than that beat. An event in the
 # same cycle may be seen or not.
