@@ -531,7 +531,7 @@ def test_unloaded_range():
 
 # Epoch recorded by test_bfw_small_rewrite.test_small_rewrite_near_boundaries
 # on both simulators, which wrote the same file
-RECORD = pathlib.Path(__file__).with_name("bfw_rewrite_record.json")
+RECORD = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "bfw_rewrite_record.json"
 
 
 def recorded():

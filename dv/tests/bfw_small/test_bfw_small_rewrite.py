@@ -19,6 +19,8 @@ SECTIONS  = 4
 PRBS      = 6
 TRANSFERS = 40
 RECORD    = "bfw_rewrite_record.json"
+GENERATOR = ("dv/tests/bfw_small/test_bfw_small_rewrite.py, test_small_rewrite_near_boundaries,"
+             " which writes this file into its run folder")
 
 
 @cocotb.test(**watchdog(CYCLES))
@@ -53,4 +55,5 @@ async def test_small_rewrite_near_boundaries(dut):
     assert near >= 4, f"only {near} PRBs with a write just before their last sample beat"
 
     with open(RECORD, "w") as handle:
-        json.dump({"antennas": CFG.antennas, "log": model.log.to_record()}, handle)
+        json.dump({"generated_by": GENERATOR, "antennas": CFG.antennas,
+                   "log": model.log.to_record()}, handle)
