@@ -198,6 +198,32 @@ The cases found while the design was built and integrated are listed below.
        beat's cycle applies, and that in that cycle or while the beat waits
        in the input buffer the order is free.
      - ``top/test_review.py``: ``test_budget_write_at_section_start``
+   * - DD-6
+     - A reset of one cycle from a random start fired the energy-sum,
+       expander and mu-law lane assertions (a_no_wrap, a_err_bound,
+       a_over_zero, a_code_error, a_code_saturated) in the first cycles
+       after the release, because they read datapath registers that have
+       no reset. The outputs were right, but every Verilator run of the
+       engine's top-level and system suites stopped there.
+     - Low
+     - Each of those checks waits until every stage behind it has been
+       loaded since the reset ended. The engine's top-level environment
+       and both system testbenches now reset for one cycle from the random
+       start.
+     - Every test of ``top``, ``top_regs``, ``ru_sys_dl`` and
+       ``ru_sys_ul``
+   * - DD-7
+     - The specification did not give the cycle in which a counter counts
+       its event, so the register test skipped any read in the cycle after
+       an event.
+     - Low
+     - Section 7.3 gives the first cycle that includes the event: the
+       third after the PRB's check result for a statistics counter, and
+       the second after the ingress acts on the cause for an error
+       counter, which is the third after the port transfer when the
+       ingress acts at once.
+     - ``top_regs/test_registers.py``: ``test_counter_read_timing``; the
+       statistics read checker bound into every ``top_regs`` test
 
 5 Transmit-window scheduler
 ===========================
@@ -321,6 +347,20 @@ below.
      - None in the design. The specification limits TREADY low to under
        P/2 while a LATE_SEND class holds requests.
      - None: a limit on the integrator, stated in the specification
+   * - TD-5
+     - A PPS_TOLERANCE write at an edge that ends a holdover (tolerance 1
+       written to 10 with its effect one or two cycles before the holdover
+       cycle) entered holdover with the old value and absorbed the edge
+       with the new one. The specification did not say which value places
+       the holdover cycle, nor that the two can differ.
+     - Low
+     - Section 4.4 states that the holdover decision in cycle c uses the
+       PPS_TOLERANCE in force in cycle c - 2, and Section 4.1 that HOLDOVER
+       and MISSING_PPS follow it alone, apart from the alignment's value.
+     - ``txw_scaled/test_txw_holdover_tolerance.py``:
+       ``test_tolerance_at_holdover_edge``, ``test_tolerance_lowered_late``;
+       ``txw_scaled/test_txw_pps_guard.py`` (the three registers swept
+       around an edge at two delays, locked and ending a holdover)
 
 6 Beamforming weight applicator
 ===============================
@@ -441,6 +481,30 @@ below.
      - ``bfw_probe/test_bfw_probe_events.py``:
        ``test_unmarked_behind_fill``, ``test_short_behind_full_slots``,
        ``test_events_under_backpressure`` (50% output backpressure)
+   * - BD-4
+     - A weight transfer whose last beat came in the cycles just before a
+       CLEAR_BEAMS access phase, with the sequencer idle, was written at
+       the boundary of the access cycle, while the clearing rule said that
+       a transfer not yet written is discarded without saying when.
+     - Low
+     - The clearing rule counts a transfer as not yet written when the
+       clear applies, and a write and a clear on one PRB boundary as a
+       transfer not yet written.
+     - ``bfw_table/test_bfw_table_race.py``: ``test_clear_sweep_idle``,
+       ``test_clear_sweep_held``
+   * - BD-5
+     - The shared scoreboard let a PRB read the table from before a weight
+       write whose last beat came 1 to 7 cycles before the PRB's last
+       sample beat, where the write timing rule requires the new table. A
+       design that missed such writes would have passed every suite.
+     - Medium
+     - The scoreboard takes its lower bound from the write timing and
+       clearing rules and its upper bound from the output latency D. A
+       model self-test refuses 19 of 19 recorded PRBs given the older
+       table, all of which the earlier scoreboard accepted.
+     - Every applicator suite; ``bfw_table/test_bfw_table_race.py``:
+       ``test_rewrite_every_prb_l16``, ``test_rewrite_every_prb_l1`` and
+       their backpressure variants; ``bfw_small/test_bfw_small_rewrite.py``
 
 7 RU decompressor and uplink combiner
 =====================================
@@ -527,3 +591,167 @@ the fixes now in the RU specification, are listed below.
        but within WINDOW gives backpressure only.
      - ``ru_ul/test_ru_ul_review.py``: ``test_ru5_skew_200``,
        ``test_ru5_skew_600``
+
+7.2 Window bound review
+-----------------------
+
+The change that bounds the wait of a section whatever a source sends (a
+second window expiry) was reviewed before its RTL was written by a
+reviewer who had the requirements, the RU specification and the change. The
+draft put the second expiry at twice CTRL.WINDOW. The faults found, and the
+fixes now in Sections 4.4, 5 and 7.3 of the RU specification, are listed
+below. Counts are counting cycles from the section's start, with the
+output ready and sources at one beat a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RW-1
+     - A source late by less than WINDOW lost its section. With WINDOW 512,
+       descriptor X of 273 PRBs lost and Y active, source 1 500 cycles
+       behind discarded its stale X from count 500 to 1045, so the expiry
+       at 2W = 1024 made it absent and its Y marked beat was discarded.
+       Every lateness from 479 to 511 failed.
+     - High
+     - The second expiry is at W + 4 * prb_limit + 2 (W + 1,094), which
+       leaves room to discard two stale sections of the largest size
+       before the source's own marked beat.
+     - ``ru_ul/test_ru_ul_window.py``:
+       ``test_stale_drains_before_second_expiry_512``, ``_small``;
+       ``ru_unit/align``: ``test_two_largest_stale_pair``
+   * - RW-2
+     - With WINDOW 100 and one lost descriptor, every source was still
+       discarding the stale section at 2W = 200, so the next two sections
+       were sent as zeros, where the earlier rule lost nothing. The small
+       test size (window 64) met this for any stale section over 128
+       beats.
+     - High
+     - As RW-1, for every WINDOW.
+     - ``ru_ul/test_ru_ul_window.py``:
+       ``test_stale_drains_before_second_expiry_small``
+   * - RW-3
+     - A source later than WINDOW for section Y is absent for Y and, by
+       persistence, for Z, and then discards Y and Z as stale (1,092
+       beats) before its V marked beat. The expiry at 2W made it absent
+       for V as well.
+     - Medium
+     - As RW-1: two stale sections of the largest size fit before the
+       second expiry.
+     - ``ru_unit/align``: ``test_two_largest_stale_pair``
+   * - RW-4
+     - The draft counted in UL_UNMARKED the rest of a stale or long
+       discard that was under way when the source was made absent (21 and
+       342 beats in two cases), on top of its UL_STALE or UL_LONG count,
+       so the count depended on timing.
+     - Medium
+     - An absent source counts an unmarked beat only when a source waiting
+       for a mark would: never the rest of a stale or long discard, nor
+       the rest of its own section.
+     - ``ru_ul/test_ru_ul_window.py``: ``test_absent_tail_and_junk``;
+       ``ru_unit/align``: ``test_absent_unmarked``
+   * - RW-5
+     - Two rows of the meeting cases, written for any window expiry, said
+       that a source with a beat at its head is never made absent, which
+       the second expiry contradicts.
+     - Low
+     - Both rows now name the first expiry, and rows for the second
+       expiry were added.
+     - ``ru_unit/align``: ``test_mark_at_second_expiry`` (the sweep that
+       turns from pairing to absent at one cycle)
+   * - RW-6
+     - A second threshold taken as twice the register is 0 at WINDOW 0,
+       where the rule reads 0 as 1, so a babbling source would have been
+       held for ever or made absent one count early.
+     - Low
+     - Both thresholds use max(WINDOW, 1), and both compare the count
+       after its increment.
+     - ``ru_ul/test_ru_ul_window.py``: ``test_window_zero``,
+       ``test_window_one``; ``ru_unit/align``:
+       ``test_window_write_second``
+
+7.3 Findings during hardening
+-----------------------------
+
+The cases found while the RU block was hardened are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RD-1
+     - A masked source that sends unmarked beats or stale sections without
+       a pause keeps a beat at its head in every cycle, so the window never
+       made it absent, and the section (and through full ports every other
+       source) waited as long as the junk lasted.
+     - High
+     - A second window expiry (Section 4.4) makes every source that still
+       blocks absent whatever is at its head, so an active section issues
+       its next beat no later than the cycle after the count reaches
+       W + 1,094. The progress proof no longer leaves such cycles out.
+     - ``ru_ul/test_ru_ul_window.py``: ``test_babble_window_512``,
+       ``test_babble_small_window``, ``test_babble_window_max``;
+       ``make formal``, task align_progress
+   * - RD-2
+     - A source port from which nothing was popped took 132 beats while
+       CONFIG.FIFO_DEPTH read 128.
+     - Medium
+     - The port counts every beat it holds, from its input register to its
+       head, and sets its registered TREADY from that count, so it holds
+       exactly C beats. The two-entry skid buffer became one input
+       register.
+     - ``ru_ul/test_ru_ul_capacity.py``: ``test_capacity_no_section``,
+       ``test_capacity_masked_source_waiting``; ``make formal``, task
+       port_fifo; the capacity check of the RU checker in every RU
+       top-level test
+   * - RD-3
+     - The skew rule promised no backpressure for a lead of up to C beats,
+       which a port of exactly C beats cannot keep, because the leading
+       port also holds the beats that arrive while the lagging beat
+       reaches its head.
+     - Low
+     - Sections 4.2 and 4.6 state a lead of up to C - 5 beats without
+       backpressure.
+     - ``ru_ul/test_ru_ul_capacity.py``: the skew tests at the boundary
+   * - RD-4
+     - The specification did not say what the packet port does with the
+       rest of a packet whose start it did not see, after a reset of the
+       RU block alone, nor with the packet that its master cut off by a
+       reset of its own.
+     - Low
+     - Section 6 states that the port has no start marker, reads the rest
+       as a packet (a header that is not valid is counted in
+       DL_BAD_HEADER, one that happens to be valid yields its section),
+       and is in step again from the beat after that TLAST, and that a
+       packet cut by the master joins the next one.
+     - ``ru_sys_dl/test_ru_sys_dl.py``: ``test_ru_reset_in_traffic``,
+       ``test_engine_reset_in_traffic``,
+       ``test_ru_reset_rest_with_valid_header``;
+       ``ru_sys_ul/test_ru_sys_ul.py``: ``test_sys_ru_reset_in_section``,
+       ``test_sys_engine_reset_in_section``
+   * - RD-5
+     - The second expiry can meet, in one cycle, a marked beat of a later
+       section at a blocking source's head, with no stated outcome.
+     - Low
+     - Section 5 states that the source is made absent and counted in both
+       UL_LOST and UL_LATE, and that the beat stays at its head.
+     - ``ru_unit/align``: ``test_mark_at_second_expiry``
+   * - RD-6
+     - Only the shipped and the small sizes were ever built, so three
+       sources, 64-beat ports, other queue depths and counter widths, and
+       enables that reset to 0 were never elaborated or run.
+     - Low
+     - A medium size (FHC_RU_CFG_MEDIUM) with a wrapper top of the same
+       ports is linted and elaborated with the blocks and run with the
+       RU suites that do not depend on the size.
+     - ``ru_medium`` suites; ``make lint``, ``make elab``
