@@ -307,12 +307,14 @@ The uplink features are listed below.
        ``test_ru_ul_review.test_ru5_skew_600``
      - ``c_src_fifo_full``
    * - A source port takes exactly C beats with no section active and
-       with its section held by a silent masked source, and a lead of
-       C - 5, C - 1 and C + 1 beats at one beat a cycle
+       with its section held by a silent masked source. A lead of C - 5
+       beats at one beat a cycle causes no backpressure, and leads of
+       C - 4, C - 1 and C + 1 beats hold the leading source only
      - 4.2, 4.6
      - ``test_ru_ul_capacity.test_capacity_no_section``,
        ``test_ru_ul_capacity.test_capacity_masked_source_waiting``,
        ``test_ru_ul_capacity.test_skew_depth_less_head_latency``,
+       ``test_ru_ul_capacity.test_skew_depth_less_four``,
        ``test_ru_ul_capacity.test_skew_depth_less_one``,
        ``test_ru_ul_capacity.test_skew_depth_plus_one``
      - ``c_src_fifo_full``
@@ -555,11 +557,11 @@ Both simulators printed the same values.
    * - ``window_lowered_first_beat_after_write_cycles``
      - 7
      - First beat after WINDOW is lowered below the count, at most 16
-   * - ``skew123_stall_cycles``, ``skew127_stall_cycles``,
-       ``skew129_stall_cycles``
-     - [0, 0], [1, 0], [3, 0]
+   * - ``skew123_stall_cycles``, ``skew124_stall_cycles``,
+       ``skew127_stall_cycles``, ``skew129_stall_cycles``
+     - [0, 0], [1, 0], [4, 0], [6, 0]
      - Stall cycles of the leading and lagging source at a lead of C - 5,
-       C - 1 and C + 1 beats, with the 132-beat port
+       C - 4, C - 1 and C + 1 beats, with the 128-beat port
    * - ``window_max_lowered_first_beat_after_write_cycles``
      - 7
      - First beat after WINDOW 65535 is lowered to 1000 with the count near
@@ -864,9 +866,6 @@ The cases below are not tested or are tested only in part.
 * CTRL.WINDOW is set to 65535 by three top-level tests, and one of them
   takes the count to the second expiry at 66629. A count held at its
   limit of 131071 is not reached, because both thresholds lie below it.
-* ``test_skew_depth_less_one`` still expects no backpressure at a lead of
-  C - 1 beats, against the C - 5 that Sections 4.2 and 4.6 now allow, and
-  is listed as a known failure.
 * An engine fed by the uplink output and not reset with it (Section 6) is
   simulated only with its descriptors at most four sections ahead of the
   link, which keeps the sections lost to the reset within the engine's tag

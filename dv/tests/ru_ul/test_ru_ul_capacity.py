@@ -11,11 +11,11 @@ from tb.ru_ul_env import RuEnv, figure, watchdog
 START_GAP     = 12
 HOLD_CYCLES   = 120
 
-# The spec bounds the head latency at 4 cycles, and a pop can come no
-# earlier than the head, so a lead of C - 5 beats is the largest that no
-# implementation may stall
+# A port holds exactly C beats and a beat reaches the head of an empty port
+# within 4 cycles, so the largest lead without backpressure is C - 5 beats
 HEAD_LIMIT    = 4
 DEPTH         = RuConfig.DEFAULT.src_fifo_depth
+FREE_LEAD     = DEPTH - 1 - HEAD_LIMIT
 
 
 async def fifo_depth(env, errors):
@@ -135,13 +135,22 @@ async def skew_pair(dut, seed, lead):
     return depth, stalls, errors
 
 
+def check_held(lead, stalls, errors):
+    """A lead beyond C - 5 beats holds the leading source 0 back by TREADY
+    and never the lagging source 1."""
+    if not stalls[0]:
+        errors.append(f"lead of {lead} beats: source 0 never saw TREADY low, "
+                      f"the largest lead without backpressure is {FREE_LEAD}")
+    if stalls[1]:
+        errors.append(f"lead of {lead} beats: source 1 saw TREADY low for "
+                      f"{stalls[1]} cycles")
+
+
 @cocotb.test(**watchdog(4_000))
 async def test_skew_depth_less_head_latency(dut):
-    """Source 0 leads source 1 by C - 5 beats at one beat a cycle. Source
-    0's port then holds at most C - 5 beats and the 4 of source 1's head
-    latency, fewer than C, so no source sees TREADY low."""
-    depth = DEPTH
-    lead = depth - 1 - HEAD_LIMIT
+    """Source 0 leads source 1 by C - 5 beats at one beat a cycle, the
+    largest lead without backpressure, so no source sees TREADY low."""
+    lead = FREE_LEAD
     _, stalls, errors = await skew_pair(dut, 43, lead)
     figure(dut._log, f"skew{lead}_stall_cycles", stalls)
     if any(stalls):
@@ -151,29 +160,35 @@ async def test_skew_depth_less_head_latency(dut):
 
 
 @cocotb.test(**watchdog(4_000))
-async def test_skew_depth_plus_one(dut):
-    """Source 0 leads source 1 by C + 1 beats at one beat a cycle. Source 0's
-    port would need more than C beats, so it sees TREADY low and source 1
-    never does."""
-    depth = DEPTH
-    _, stalls, errors = await skew_pair(dut, 44, depth + 1)
-    figure(dut._log, f"skew{depth + 1}_stall_cycles", stalls)
-    if not stalls[0]:
-        errors.append(f"lead of {depth + 1} beats: source 0 never saw TREADY low")
-    if stalls[1]:
-        errors.append(f"lead of {depth + 1} beats: source 1 saw TREADY low for "
-                      f"{stalls[1]} cycles")
+async def test_skew_depth_less_four(dut):
+    """Source 0 leads source 1 by C - 4 beats at one beat a cycle, one beat
+    past the largest lead without backpressure, so source 0 sees TREADY low
+    and source 1 never does."""
+    lead = FREE_LEAD + 1
+    _, stalls, errors = await skew_pair(dut, 46, lead)
+    figure(dut._log, f"skew{lead}_stall_cycles", stalls)
+    check_held(lead, stalls, errors)
     assert not errors, "\n".join(errors)
 
 
 @cocotb.test(**watchdog(4_000))
 async def test_skew_depth_less_one(dut):
-    """Source 0 leads source 1 by C - 1 beats at one beat a cycle, a skew of
-    fewer than C beats, which causes no backpressure on either source."""
-    depth = DEPTH
-    _, stalls, errors = await skew_pair(dut, 45, depth - 1)
-    figure(dut._log, f"skew{depth - 1}_stall_cycles", stalls)
-    if any(stalls):
-        errors.append(f"lead of {depth - 1} beats: TREADY low with TVALID high for "
-                      f"{stalls} cycles on sources 0 and 1")
+    """Source 0 leads source 1 by C - 1 beats at one beat a cycle, beyond
+    C - 5, so source 0 sees TREADY low and source 1 never does."""
+    lead = DEPTH - 1
+    _, stalls, errors = await skew_pair(dut, 45, lead)
+    figure(dut._log, f"skew{lead}_stall_cycles", stalls)
+    check_held(lead, stalls, errors)
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(**watchdog(4_000))
+async def test_skew_depth_plus_one(dut):
+    """Source 0 leads source 1 by C + 1 beats at one beat a cycle. Source 0's
+    port would need more than C beats, so it sees TREADY low and source 1
+    never does."""
+    lead = DEPTH + 1
+    _, stalls, errors = await skew_pair(dut, 44, lead)
+    figure(dut._log, f"skew{lead}_stall_cycles", stalls)
+    check_held(lead, stalls, errors)
     assert not errors, "\n".join(errors)
