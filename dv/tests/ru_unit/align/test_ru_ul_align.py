@@ -4,7 +4,7 @@
 
 import cocotb
 
-from align_env import Gap, WINDOW_RESET, source_section, start_env, unmarked_beats
+from align_env import HEAD_BOUND, Gap, WINDOW_RESET, source_section, start_env, unmarked_beats
 from align_model import EVENTS, Desc
 
 PRB_LIMIT = 273
@@ -485,9 +485,10 @@ async def test_ru3_zero_sections(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_skew(dut):
-    """Skew below the FIFO depth: no backpressure. Skew of 200 cycles with a
-    window of 512: nothing lost. Skew of 600: late, then stale until the
-    source catches up (RU-5)."""
+    """Skew of C - 5 beats: no backpressure. Skew of C - 4: the leading
+    sources are held by TREADY, the lagging one never. Skew of 200 cycles
+    with a window of 512: nothing lost. Skew of 600: late, then stale until
+    the source catches up (RU-5)."""
     env = await start_env(dut)
     full = all_sources(env)
     lag = env.sources - 1
@@ -507,11 +508,27 @@ async def test_skew(dut):
         await env.run_until_done(limit=30_000)
         return descs, env.sections[first:]
 
-    descs, records = await run(depth * 3 // 4, 60, 0x2000)
+    # a port holds C beats and a beat reaches an empty port's head within 4
+    # cycles, so C - 5 is the largest skew without backpressure
+    free = depth - 1 - HEAD_BOUND
+    descs, records = await run(free, 60, 0x2000)
     for record, item in zip(records, descs):
         expect_section(record, item, full)
-    assert env.ready_low == [0] * env.sources, f"backpressure at a skew below the depth: {env.ready_low}"
+    assert env.ready_low == [0] * env.sources, (
+        f"backpressure at a skew of {free} beats with {depth}-beat ports: {env.ready_low}"
+    )
     expect_totals(env)
+
+    descs, records = await run(free + 1, 60, 0x2100)
+    for record, item in zip(records, descs):
+        expect_section(record, item, full)
+    held = env.ready_low[:lag]
+    assert all(held) and env.ready_low[lag] == 0, (
+        f"skew of {free + 1} beats with {depth}-beat ports: TREADY low for {env.ready_low} "
+        "cycles, expected on every leading source and never on the lagging one"
+    )
+    expect_totals(env)
+    dut._log.info("skew %d: leading sources held for %s cycles", free + 1, held)
 
     env.window = WINDOW_RESET
     descs, records = await run(200, 200, 0x3000)
