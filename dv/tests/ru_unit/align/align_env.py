@@ -449,23 +449,39 @@ class AlignEnv:
         await self.run_until(finished, limit)
         await self.idle(settle)
 
+    @property
+    def gaps_over(self):
+        return all(self.cycle >= driver.wait_until for driver in self.src)
+
     async def settle(self, quiet=64, limit=60_000):
-        """Until the descriptors are all taken and complete, and nothing has
-        moved for `quiet` cycles. Source beats may be left over."""
+        """Until the descriptors are all taken and complete, no source is in
+        a gap, and nothing has moved for `quiet` cycles. Source beats may be
+        left over."""
         def settled():
             return (self.desc.done and self.model.idle and not self.returner.due
-                    and self.cycle - self.active_cycle >= quiet)
+                    and self.gaps_over and self.cycle - self.active_cycle >= quiet)
         await self.run_until(settled, limit)
 
-    async def drain(self, section_id):
+    async def drain(self, section_id, rounds=8):
         """Closes every source that has beats left with one section of its
-        own, after which its leftovers are gone under the usual rules."""
-        for s in range(self.sources):
-            if self.ports[s] or not self.src[s].done:
-                self.send(s, source_section(self.rng, section_id, 2))
-                self.send_desc(Desc(section_id=section_id & 0xFFFF, mask=1 << s))
-                section_id += 1
-        await self.run_until_done()
+        own, after which its leftovers are gone under the usual rules.
+
+        A source can still be in a gap when its closing section becomes
+        active, and is then absent for it by persistence. Its beats behind
+        the gap may not fit in its port, so the close is repeated until
+        every source beat has been accepted."""
+        for _ in range(rounds):
+            for s in range(self.sources):
+                if self.ports[s] or not self.src[s].done:
+                    self.send(s, source_section(self.rng, section_id, 2))
+                    self.send_desc(Desc(section_id=section_id & 0xFFFF, mask=1 << s))
+                    section_id += 1
+            await self.settle()
+            if self.stimulus_done:
+                await self.run_until_done()
+                return
+        raise AssertionError(f"source beats left after {rounds} closing sections: "
+                             f"{self.describe()}")
 
     async def idle(self, cycles):
         for _ in range(cycles):
