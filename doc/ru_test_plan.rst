@@ -472,13 +472,16 @@ uncut bytes wait in the window and two beats in the input buffer.
 ``ru_unit/align`` drives the source ports
 and ``fhc_ru_ul_align`` with pairing, window, persistence, skew, queue,
 enable and reset cases, in the shipped and the small configuration
-(``test_ru_ul_align`` and ``test_ru_ul_align_small``, 23 tests each). Its
-``test_skew`` takes C from the configuration and offers a skew of C - 5
-beats, which must cause no backpressure, and one of C - 4 beats, which
-must hold every leading source and never the lagging one. Its
-``test_random_faults`` closes each phase only when no source is in a gap,
-with one section for each source that has beats left, and repeats the
-close until every source beat is accepted.
+(``test_ru_ul_align`` and ``test_ru_ul_align_small``, 24 tests each). In
+every cycle the testbench checks that the TREADY of each source is high
+exactly while its port holds fewer than C beats. The cycle after a reset
+release is checked apart by ``test_ready_at_release``, which expects the
+TREADY of every empty port high in that cycle. ``test_skew`` takes C from
+the configuration and offers a skew of C - 5 beats, which must cause no
+backpressure, and one of C - 4 beats, which must hold every leading source
+and never the lagging one. ``test_random_faults`` closes each phase only
+when no source is in a gap, with one section for each source that has
+beats left, and repeats the close until every source beat is accepted.
 
 3 Measured figures
 ==================

@@ -193,6 +193,8 @@ class AlignEnv:
         self.reset_state()
 
     def reset_state(self):
+        self.released = self.cycle
+        self.release_ready = None
         self.model.reset()
         self.pending_evt = None
         self.ports = [deque() for _ in range(self.sources)]
@@ -308,7 +310,19 @@ class AlignEnv:
             self.desc_taken += 1
 
         # source ports: acceptance, heads in order and on time
+        # TREADY high exactly while fewer than C beats are held. The cycle
+        # after a reset release is kept apart and checked by its own test.
         src_ready = read("s_axis_src_tready")
+        if cycle == self.released + 1:
+            self.release_ready = src_ready
+        else:
+            for s in range(self.sources):
+                held = len(self.ports[s])
+                expect_ready = int(held < self.fifo_depth)
+                assert src_ready >> s & 1 == expect_ready, (
+                    f"{at}: source {s} TREADY {src_ready >> s & 1} with {held} of "
+                    f"{self.fifo_depth} beats held"
+                )
         head_valid = read("head_valid")
         head_mark = read("head_mark")
         head_id = read("head_id")

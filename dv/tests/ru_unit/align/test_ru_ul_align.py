@@ -924,6 +924,31 @@ async def test_random_faults(dut):
     assert env.invalid > 0
 
 
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_ready_at_release(dut):
+    """Every source port is empty in the cycle after rst_n is released, so
+    its TREADY is high in that cycle, after the first reset and after one
+    that follows traffic."""
+    env = await start_env(dut)
+    full = all_sources(env)
+    width = env.sources
+    await env.idle(1)
+    first = env.release_ready
+
+    descs = [desc(env, 0x7400 + k, 2, full) for k in range(2)]
+    send_sections(env, descs)
+    env.send_desc(descs)
+    await env.run_until_done()
+    await env.reset()
+    await env.idle(1)
+    again = env.release_ready
+
+    assert (first, again) == (full, full), (
+        f"source TREADY {first:0{width}b} in the cycle after the first release and "
+        f"{again:0{width}b} after a later one, expected {full:0{width}b}"
+    )
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_reset_mid_section(dut):
     """A reset in a section clears the queue, the ports and the persistence."""

@@ -21,6 +21,7 @@ from test_ru_ul_align import (  # noqa: E402, F401
     test_paired_sections,
     test_queue_room_and_enable,
     test_random_faults,
+    test_ready_at_release,
     test_reset_mid_section,
     test_ru1_silent_mask,
     test_ru2_dead_source,
