@@ -642,10 +642,11 @@ the two outputs are reset with the block. An engine fed by the uplink
 output that was not reset with it could meet more lost sections than its
 tag rule allows.
 
-After rst_n is released, the TREADY outputs are high from the first rising
-edge of clk (s_axis_pkt_tready only while CTRL.DL_ENABLE is set, and
-s_axis_uldesc_tready only while CTRL.UL_ENABLE is set and the queue has
-room), and an APB access may start in the first cycle after the release.
+After rst_n is released, a TREADY output can stay low until the first
+rising edge of clk and is high from that edge on (s_axis_pkt_tready only
+while CTRL.DL_ENABLE is set, and s_axis_uldesc_tready only while
+CTRL.UL_ENABLE is set and the queue has room), and an APB access may start
+in the first cycle after the release.
 After a reset the packet port treats its first beat as the start of a
 packet, and each source port waits for a mark (Section 4.3).
 

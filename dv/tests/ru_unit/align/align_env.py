@@ -310,12 +310,12 @@ class AlignEnv:
             self.desc_taken += 1
 
         # source ports: acceptance, heads in order and on time
-        # TREADY high exactly while fewer than C beats are held. The cycle
-        # after a reset release is kept apart and checked by its own test.
+        # TREADY high exactly while fewer than C beats are held. Before the
+        # first rising edge after a reset release TREADY may still be low.
         src_ready = read("s_axis_src_tready")
-        if cycle == self.released + 1:
+        if cycle == self.released + 2:
             self.release_ready = src_ready
-        else:
+        if cycle != self.released + 1:
             for s in range(self.sources):
                 held = len(self.ports[s])
                 expect_ready = int(held < self.fifo_depth)

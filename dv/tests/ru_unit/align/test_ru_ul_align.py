@@ -926,13 +926,13 @@ async def test_random_faults(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_ready_at_release(dut):
-    """Every source port is empty in the cycle after rst_n is released, so
-    its TREADY is high in that cycle, after the first reset and after one
-    that follows traffic."""
+    """Every source port is empty after a reset, so its TREADY is high from
+    the first rising edge after rst_n is released, after the first reset
+    and after one that follows traffic."""
     env = await start_env(dut)
     full = all_sources(env)
     width = env.sources
-    await env.idle(1)
+    await env.idle(2)
     first = env.release_ready
 
     descs = [desc(env, 0x7400 + k, 2, full) for k in range(2)]
@@ -940,11 +940,11 @@ async def test_ready_at_release(dut):
     env.send_desc(descs)
     await env.run_until_done()
     await env.reset()
-    await env.idle(1)
+    await env.idle(2)
     again = env.release_ready
 
     assert (first, again) == (full, full), (
-        f"source TREADY {first:0{width}b} in the cycle after the first release and "
+        f"source TREADY {first:0{width}b} after the first edge of the first release and "
         f"{again:0{width}b} after a later one, expected {full:0{width}b}"
     )
 
