@@ -467,6 +467,7 @@ class _CornerSim:
         self.in_flight = []
         self.last_taken = -1 << 40
         self.count = 0
+        self.lost_now = []
 
     # =========================================================================
     # Helpers
@@ -584,14 +585,18 @@ class _CornerSim:
                 self._activate(desc, cycle)
 
         # Source heads
+        self.lost_now = []
         for source in range(len(self.queues)):
             changed |= self._head_step(source, cycle)
 
         if self.active is None:
             return changed
 
-        # Blocking and issue
-        blocking = self._blocking(cycle)
+        # Blocking and issue. A source that finds a later section's marked
+        # beat at its head still blocks in that cycle, because the beat is
+        # not the one the section needs, so a second expiry in the same
+        # cycle also makes it absent and counts it late.
+        blocking = self._blocking(cycle) + self.lost_now
         if not blocking and self.room(cycle):
             self._issue(cycle)
             return True
@@ -612,6 +617,11 @@ class _CornerSim:
         active = self.active
         if active.state[source] == PAIRED:
             active.own.add(source)
+        if source in self.lost_now:
+            active.record.absent[source] = "lost, late"
+            self.queues[source].persistent = True
+            self.event(cycle, "late", source)
+            return
         active.state[source] = ABSENT
         active.record.absent[source] = "late"
         self.queues[source].persistent = True
@@ -669,6 +679,7 @@ class _CornerSim:
                 active.state[source] = ABSENT
                 active.record.absent[source] = "lost"
                 self.event(cycle, "lost", source)
+                self.lost_now.append(source)
                 return True
             self.event(cycle, "stale", source)
             queue.pop(cycle)

@@ -7,7 +7,7 @@ import random
 
 import pytest
 
-from .ru_ul_model import (BEAT_COMPS, SAMPLE_MAX, SAMPLE_MIN, RuConfig, RuUplink,
+from .ru_ul_model import (BEAT_COMPS, CORNERS, SAMPLE_MAX, SAMPLE_MIN, RuConfig, RuUplink,
                           UlDescriptor, check_counters, combine, combine_reference,
                           compare_beats, pack_components, round_half_even, source_section,
                           src_user, ul_user, unpack_components, unpack_ul_user)
@@ -689,6 +689,105 @@ def test_count_stops_at_its_limit():
     for run in result.runs:
         assert run.beats[0].issue >= 65535
     assert counter(result, "late", 0) == 1
+
+
+# =============================================================================
+# Lost beat against an expiry
+# =============================================================================
+
+FAST = CORNERS[0]
+ACTIVE = 101
+FIRST_EXPIRY = ACTIVE + WINDOW - 1
+SECOND_EXPIRY = ACTIVE + SECOND - 1
+SWEEP = range(-3, 4)
+
+
+def lost_beat_run(junk_count, accepted, corners=(FAST,)):
+    """Section 1300 of sources 0 and 1, then section 1301. Source 0 is on
+    time. Source 1 sends junk_count unmarked beats, one a cycle from cycle
+    2, and then its section 1301, whose marked beat gives d = 1 for 1300.
+    With no junk the marked beat is accepted in cycle accepted. In the fast
+    corner section 1300 is active from cycle 101 and its count reaches W
+    and the second expiry in FIRST_EXPIRY and SECOND_EXPIRY."""
+    model = RuUplink(CFG, corners)
+    model.descriptor(desc(1300, 4, 0x3), ACTIVE - 1)
+    model.descriptor(desc(1301, 1, 0x3), ACTIVE - 1)
+    a, n0, n1 = rows(8, 96), rows(2, 97), rows(2, 98)
+    cycle = send(model, 0, source_section(1300, a), 2)
+    send(model, 0, source_section(1301, n0), cycle)
+    cycle = send(model, 1, junk(junk_count, 99), 2) if junk_count else accepted
+    send(model, 1, source_section(1301, n1), cycle)
+    result = model.run()
+    assert result.exact
+    assert [values(x) for x in section_of(result, 0)] == a
+    assert [values(x) for x in section_of(result, 1)] == sums([n0, n1])
+    assert result.sections[1].absent == {}
+    for name in ("stale", "short", "long"):
+        assert counter(result, name, 1) == 0
+    assert counter(result, "unmarked", 1) == junk_count
+    return result
+
+
+def source_events(result, name, source=1):
+    return result.events.get(f"{name}[{source}]", [[]])[0]
+
+
+@pytest.mark.parametrize("offset", SWEEP)
+def test_lost_beat_at_the_second_expiry(offset):
+    """Source 1 discards junk from the cycle section 1300 becomes active,
+    so its head is never empty and only the second expiry applies. The
+    marked beat reaches the head offset cycles after the second expiry.
+    Before it the source is lost only. In the expiry cycle it is made absent
+    by the expiry and counted lost and late. After it the source is absent
+    and late, and the marked beat then stops the absent discard and waits
+    for section 1301 with no further count."""
+    arrival = SECOND_EXPIRY + offset
+    result = lost_beat_run(arrival - ACTIVE, None)
+    lost = source_events(result, "lost")
+    late = source_events(result, "late")
+    if offset < 0:
+        assert (lost, late) == ([arrival], [])
+        assert result.sections[0].absent == {1: "lost"}
+    elif offset == 0:
+        assert (lost, late) == ([arrival], [arrival])
+        assert result.sections[0].absent == {1: "lost, late"}
+    else:
+        assert (lost, late) == ([], [SECOND_EXPIRY])
+        assert result.sections[0].absent == {1: "late"}
+    first_issue = result.runs[0].beats[0].issue
+    assert first_issue == min(arrival, SECOND_EXPIRY) + 1
+
+
+@pytest.mark.parametrize("offset", SWEEP)
+def test_lost_beat_at_the_first_expiry(offset):
+    """Source 1 is silent until its marked beat reaches its empty head
+    offset cycles after the first expiry. A beat at the head in the expiry
+    cycle prevents absence, so the source is lost only up to and including
+    that cycle, and late only after it, with the marked beat waiting."""
+    arrival = FIRST_EXPIRY + offset
+    result = lost_beat_run(0, arrival - FAST.head)
+    lost = source_events(result, "lost")
+    late = source_events(result, "late")
+    if offset <= 0:
+        assert (lost, late) == ([arrival], [])
+        assert result.sections[0].absent == {1: "lost"}
+    else:
+        assert (lost, late) == ([], [FIRST_EXPIRY])
+        assert result.sections[0].absent == {1: "late"}
+
+
+@pytest.mark.parametrize("junk_count", range(SECOND - 8, SECOND + 6))
+def test_lost_beat_near_the_second_expiry_in_every_corner(junk_count):
+    """In every timing corner the source is counted lost, late, or both in
+    one cycle, never neither and never twice."""
+    result = lost_beat_run(junk_count, None, CORNERS)
+    for run in result.runs:
+        events = {name: [cycle for cycle, key in run.events if key == f"{name}[1]"]
+                  for name in ("lost", "late")}
+        assert events["lost"] or events["late"], run.corner.name
+        assert len(events["lost"]) <= 1 and len(events["late"]) <= 1, run.corner.name
+        if events["lost"] and events["late"]:
+            assert events["lost"] == events["late"], run.corner.name
 
 
 # =============================================================================
