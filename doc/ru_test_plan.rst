@@ -344,6 +344,15 @@ The uplink features are listed below.
        ``test_ru_ul_window.test_own_mark_after_second_expiry_512``,
        ``test_ru_ul_window.test_own_mark_after_second_expiry_small``
      - ``c_window_expiry``
+   * - A marked beat of a later section reaching the head of a source
+       that discards unmarked beats, in each cycle from 3 before to 3
+       after the second expiry, at WINDOW 16 (d of 1) and 512 (d of
+       32767). It is lost before the expiry, lost and late in the expiry
+       cycle and late after it, and waits for its own section
+     - 4.3, 4.4, 5
+     - ``test_ru_ul_lost_expiry.test_lost_beat_at_second_expiry_window_16``,
+       ``test_ru_ul_lost_expiry.test_lost_beat_at_second_expiry_window_512``
+     - ``c_lost``, ``c_window_expiry``
    * - An absent source discarding the tail of its paired section without
        a count and the unmarked beats after its TLAST with one
      - 4.4, 7.3
