@@ -617,13 +617,8 @@ class _CornerSim:
         active = self.active
         if active.state[source] == PAIRED:
             active.own.add(source)
-        if source in self.lost_now:
-            active.record.absent[source] = "lost, late"
-            self.queues[source].persistent = True
-            self.event(cycle, "late", source)
-            return
         active.state[source] = ABSENT
-        active.record.absent[source] = "late"
+        active.record.absent[source] = "lost, late" if source in self.lost_now else "late"
         self.queues[source].persistent = True
         self.event(cycle, "late", source)
 
