@@ -467,6 +467,7 @@ class _CornerSim:
         self.in_flight = []
         self.last_taken = -1 << 40
         self.count = 0
+        self.lost_now = []
 
     # =========================================================================
     # Helpers
@@ -584,14 +585,18 @@ class _CornerSim:
                 self._activate(desc, cycle)
 
         # Source heads
+        self.lost_now = []
         for source in range(len(self.queues)):
             changed |= self._head_step(source, cycle)
 
         if self.active is None:
             return changed
 
-        # Blocking and issue
-        blocking = self._blocking(cycle)
+        # Blocking and issue. A source that finds a later section's marked
+        # beat at its head still blocks in that cycle, because the beat is
+        # not the one the section needs, so a second expiry in the same
+        # cycle also makes it absent and counts it late.
+        blocking = self._blocking(cycle) + self.lost_now
         if not blocking and self.room(cycle):
             self._issue(cycle)
             return True
@@ -613,7 +618,7 @@ class _CornerSim:
         if active.state[source] == PAIRED:
             active.own.add(source)
         active.state[source] = ABSENT
-        active.record.absent[source] = "late"
+        active.record.absent[source] = "lost, late" if source in self.lost_now else "late"
         self.queues[source].persistent = True
         self.event(cycle, "late", source)
 
@@ -669,6 +674,7 @@ class _CornerSim:
                 active.state[source] = ABSENT
                 active.record.absent[source] = "lost"
                 self.event(cycle, "lost", source)
+                self.lost_now.append(source)
                 return True
             self.event(cycle, "stale", source)
             queue.pop(cycle)
