@@ -153,13 +153,21 @@ def use_build_slots(semaphore):
 # Simulators
 # =============================================================================
 
+# A suite may take test modules from other suite folders ("paths", relative
+# to the repository) and hand settings to its tests ("env"), so that one set
+# of modules runs against another configuration of a block.
+def module_paths(suite):
+    return [str(suite["dir"])] + [str(ROOT / path) for path in suite.get("paths", [])]
+
+
 def environment(suite):
     env = dict(os.environ)
-    paths = [str(ROOT / "dv"), str(suite["dir"])]
+    paths = [str(ROOT / "dv")] + module_paths(suite)
     if env.get("PYTHONPATH"):
         paths.append(env["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(paths)
     env["COCOTB_RANDOM_SEED"] = str(SEED)
+    env.update({name: str(value) for name, value in suite.get("env", {}).items()})
     return env
 
 
@@ -205,14 +213,14 @@ def build_verilator(suite, build):
 
 def run_verilator(suite, module, build, log, runner):
     # The runner hands sys.path, not PYTHONPATH, to the simulated Python.
-    for path in (str(suite["dir"]), str(ROOT / "dv")):
+    for path in reversed([str(ROOT / "dv")] + module_paths(suite)):
         if path in sys.path:
             sys.path.remove(path)
         sys.path.insert(0, path)
     test_dir = build / ("verilator_" + module)
     test_dir.mkdir(parents=True, exist_ok=True)
-    os.environ.update({k: v for k, v in environment(suite).items()
-                       if k in ("PYTHONPATH", "COCOTB_RANDOM_SEED")})
+    names = {"PYTHONPATH", "COCOTB_RANDOM_SEED"} | set(suite.get("env", {}))
+    os.environ.update({k: v for k, v in environment(suite).items() if k in names})
     xml = test_dir / "results.xml"
     if xml.exists():
         xml.unlink()
