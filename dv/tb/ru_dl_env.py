@@ -12,7 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 
 from model import fhc_model
-from model.ru_dl_model import (CTRL, CTRL_DL_ENABLE, CTRL_STATS_CLR, DL_COUNTERS,
+from model.ru_dl_model import (CTRL, CTRL_DL_ENABLE, CTRL_STATS_CLR, CTRL_UL_ENABLE, DL_COUNTERS,
                                DL_METHOD_BASE, DL_STICKY, IRQ_ENABLE, METHODS, STATUS,
                                STATUS_DL_IDLE, STATUS_STICKY, STATUS_UL_IDLE, DlBeat,
                                RuConfig, RuDownlink, check_counters, compare_beats,
@@ -20,6 +20,7 @@ from model.ru_dl_model import (CTRL, CTRL_DL_ENABLE, CTRL_STATS_CLR, DL_COUNTERS
                                section_header_bytes, split_beats)
 
 from .apb import ApbMaster
+from .ru_config import suite_config
 from .axis import Accepted, _Source
 from .signals import Driver, read_bit, read_int
 
@@ -227,8 +228,9 @@ class RuDlEnv:
     packet beats and checks every output beat, the counters, the sticky
     bits and irq."""
 
-    def __init__(self, dut, cfg=RuConfig.DEFAULT, seed=1, max_cycles=20_000,
+    def __init__(self, dut, cfg=None, seed=1, max_cycles=20_000,
                  backpressure=0.0, drive_packets=True, apb_prefix="apb"):
+        cfg = suite_config(RuConfig) if cfg is None else cfg
         self.dut = dut
         self.cfg = cfg
         self.seed = seed
@@ -261,7 +263,7 @@ class RuDlEnv:
             self.handles.update({"pkt_valid": dut.s_axis_pkt_tvalid,
                                  "pkt_ready": dut.s_axis_pkt_tready})
         self.reset_low = [name for name in RESET_LOW if hasattr(dut, name)]
-        self.ready_after_reset = ["s_axis_uldesc_tready", "s_axis_src_tready"]
+        self.ready_after_reset = ["s_axis_src_tready"]
         self._waiters = []
         self._reset_request = None
         self._reset_left = 0
@@ -273,9 +275,10 @@ class RuDlEnv:
     # Start, reset and time
     # =========================================================================
 
-    async def start(self, reset_cycles=4):
+    async def start(self, reset_cycles=4, enable=True):
         """Starts the clock and the loop with rst_n low, and returns in the
-        release cycle of the first reset."""
+        release cycle of the first reset, or once both enables are set when
+        enable is true and a build clears them at reset."""
         # Give rst_n a real falling edge before the first clock edge, because
         # a reset that is low from time zero fires no asynchronous event
         self.dut.rst_n.value = 1
@@ -288,6 +291,43 @@ class RuDlEnv:
         self._reset_done = done
         cocotb.start_soon(self._loop())
         await done.wait()
+        if enable:
+            await self.enable_traffic()
+
+    async def enable_traffic(self):
+        """Sets CTRL.DL_ENABLE and CTRL.UL_ENABLE when either is clear, and
+        checks the write: the packet and descriptor TREADY low before it, no
+        PSLVERR, CTRL read back, and both TREADY high after it. Does nothing
+        when both are set."""
+        enables = CTRL_DL_ENABLE | CTRL_UL_ENABLE
+        if self.ctrl & enables == enables:
+            return
+        ports = [(name, self.ctrl & bit) for name, bit in
+                 (("s_axis_pkt_tready", CTRL_DL_ENABLE),
+                  ("s_axis_uldesc_tready", CTRL_UL_ENABLE)) if hasattr(self.dut, name)]
+        if self.pkt is None:
+            ports = [port for port in ports if port[0] != "s_axis_pkt_tready"]
+        errors = [f"cycle {self.cycle}: {name} high with its enable clear"
+                  for name, enabled in ports
+                  if not enabled and read_bit(getattr(self.dut, name)) != 0]
+        want = self.ctrl | enables
+        written = await self.write(CTRL, want)
+        self.ctrl = want
+        self.dl_enable = True
+        self.enable_log.append((self.epoch, written.cycle, True))
+        if written.slverr:
+            errors.append(f"cycle {written.cycle}: PSLVERR on the CTRL write of {want:#010x}")
+        read = await self.read(CTRL)
+        if read.data != want or read.slverr:
+            errors.append(f"CTRL reads {read.data:#010x} (PSLVERR {read.slverr}) after "
+                          f"writing {want:#010x}")
+        await self.until(written.cycle + ENABLE_SLACK + 1)
+        for name, _ in ports:
+            if read_bit(getattr(self.dut, name)) != 1:
+                errors.append(f"cycle {self.cycle}: {name} low {self.cycle - written.cycle} "
+                              "cycles after the enables were set, with nothing queued")
+        if errors:
+            raise AssertionError("enable write: " + "; ".join(errors))
 
     async def reset(self, cycles=4):
         """Pulls rst_n low from the next cycle for a number of cycles. The
@@ -402,9 +442,13 @@ class RuDlEnv:
                 self.violation(f"cycle {cycle}: {name} not low during reset")
 
     def _check_ready(self, cycle):
+        # The enables at the first edge are the reset values, whatever a test
+        # has queued since the release
         names = [name for name in self.ready_after_reset if hasattr(self.dut, name)]
-        if self.pkt is not None and self.dl_enable:
+        if self.pkt is not None and self.cfg.dl_enable_reset:
             names.append("s_axis_pkt_tready")
+        if self.cfg.ul_enable_reset and hasattr(self.dut, "s_axis_uldesc_tready"):
+            names.append("s_axis_uldesc_tready")
         for name in names:
             handle = getattr(self.dut, name)
             if read_int(handle) != (1 << len(handle)) - 1:

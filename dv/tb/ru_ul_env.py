@@ -18,11 +18,16 @@ from model.ru_ul_model import (BEAT_COMPS, SAMPLE_MAX, SAMPLE_MIN, STICKY_OF, Ru
 
 from . import ru_regs
 from .apb import ApbMaster
+from .ru_config import suite_config
 from .axis import Accepted, _Source
 from .signals import Driver, read_bit, read_int
 
 PERIOD_PS     = 2712
 RESET_EDGE_PS = 200
+
+# Cycles from a CTRL write to the descriptor and packet TREADY following its
+# enables, from the register stage and the port's own stage
+ENABLE_SLACK  = 2
 
 SRC_USER_W    = 17
 SAMPLE_W      = 16 * BEAT_COMPS
@@ -342,9 +347,10 @@ class RuEnv:
     RESET_LOW = ("s_axis_pkt_tready", "s_axis_uldesc_tready", "s_axis_src_tready",
                  "m_axis_dl_tvalid", "m_axis_ul_tvalid")
 
-    def __init__(self, dut, cfg=RuConfig.DEFAULT, seed=1, max_cycles=20_000,
+    def __init__(self, dut, cfg=None, seed=1, max_cycles=20_000,
                  backpressure=0.0, out_names=UlSink.NAMES, monitor=False, downlink=True,
                  reset_low=None):
+        cfg = suite_config(RuConfig) if cfg is None else cfg
         self.dut = dut
         self.cfg = cfg
         self.seed = seed
@@ -396,9 +402,14 @@ class RuEnv:
     # Start, reset and time
     # =========================================================================
 
-    async def start(self, reset_cycles=4):
+    @property
+    def full_mask(self):
+        return (1 << self.cfg.sources) - 1
+
+    async def start(self, reset_cycles=4, enable=True):
         """Starts the clock and the loop with rst_n low, and returns in the
-        release cycle of the first reset."""
+        release cycle of the first reset, or once both enables are set when
+        enable is true and a build clears them at reset."""
         # A reset low from time zero fires no asynchronous event, so give
         # rst_n a real falling edge before the first clock edge
         self.dut.rst_n.value = 1
@@ -413,6 +424,37 @@ class RuEnv:
         self._reset_done = done
         cocotb.start_soon(self._loop())
         await done.wait()
+        if enable:
+            await self.enable_traffic()
+
+    async def enable_traffic(self):
+        """Sets CTRL.DL_ENABLE and CTRL.UL_ENABLE when either is clear, and
+        checks the write: the descriptor and packet TREADY low before it,
+        no PSLVERR, CTRL read back, and both TREADY high after it. Does
+        nothing when both are set."""
+        if self.ctrl["dl_enable"] and self.ctrl["ul_enable"]:
+            return
+        names = ["s_axis_uldesc_tready"] + (["s_axis_pkt_tready"] if self.downlink else [])
+        errors = []
+        for name, enabled in zip(names, (self.ctrl["ul_enable"], self.ctrl["dl_enable"])):
+            if not enabled and read_bit(getattr(self.dut, name)) != 0:
+                errors.append(f"cycle {self.cycle}: {name} high with its enable clear")
+        self.ctrl["dl_enable"] = self.ctrl["ul_enable"] = True
+        want = self.ctrl_value()
+        written = await self.write(ru_regs.CTRL, want)
+        if written.slverr:
+            errors.append(f"cycle {written.cycle}: PSLVERR on the CTRL write of {want:#010x}")
+        read = await self.read(ru_regs.CTRL)
+        if read.data != want or read.slverr:
+            errors.append(f"CTRL reads {read.data:#010x} (PSLVERR {read.slverr}) after "
+                          f"writing {want:#010x}")
+        await self.until(written.cycle + ENABLE_SLACK + 1)
+        for name in names:
+            if read_bit(getattr(self.dut, name)) != 1:
+                errors.append(f"cycle {self.cycle}: {name} low {self.cycle - written.cycle} "
+                              "cycles after the enables were set, with nothing queued")
+        if errors:
+            raise AssertionError("enable write: " + "; ".join(errors))
 
     async def reset(self, cycles=4):
         """Pulls rst_n low from the next cycle. The masters, the output
@@ -519,14 +561,17 @@ class RuEnv:
                 self.violation(f"cycle {cycle}: {name} not low during reset")
 
     def _check_ready(self, cycle):
+        # The enables at the first edge are the reset values, whatever a
+        # test has queued since the release
+        ctrl = self.reset_ctrl()
         mask = (1 << self.cfg.sources) - 1
         if read_int(self.dut.s_axis_src_tready) != mask:
             self.violation(f"cycle {cycle}: s_axis_src_tready not all high at the first edge "
                            "after reset")
-        if self.ctrl["ul_enable"] and read_bit(self.dut.s_axis_uldesc_tready) != 1:
+        if ctrl["ul_enable"] and read_bit(self.dut.s_axis_uldesc_tready) != 1:
             self.violation(f"cycle {cycle}: s_axis_uldesc_tready not high at the first edge "
                            "after reset")
-        if self.downlink and self.ctrl["dl_enable"] and read_bit(self.dut.s_axis_pkt_tready) != 1:
+        if self.downlink and ctrl["dl_enable"] and read_bit(self.dut.s_axis_pkt_tready) != 1:
             self.violation(f"cycle {cycle}: s_axis_pkt_tready not high at the first edge "
                            "after reset")
 
