@@ -286,6 +286,7 @@ async def test_reset_mid_traffic(dut):
                                            f"release in {release}")
         assert read.data == 0x3 and not read.slverr, f"STATUS {read.data:#x} after reset"
         assert ctrl.data == ctrl_reset(env.cfg), f"CTRL {ctrl.data:#x} after reset"
+        await env.enable_traffic()
     for _ in range(10):
         env.send(mixed_packet(env, rng, int(rng.integers(1, 6))), gaps=0.2)
     await env.drain()

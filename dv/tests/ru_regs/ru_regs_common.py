@@ -2,9 +2,10 @@
 # ru_regs_common.py : register checks shared by both builds
 # =============================================================================
 
-from model.ru_dl_model import (CONFIG, CTRL, ID, IRQ_ENABLE, STATUS, VERSION,
-                               counter_addresses, is_mapped, read_waits, record_bytes,
-                               reset_values)
+from model.ru_dl_model import (CONFIG, CTRL, ID, IRQ_ENABLE, SOURCE_BASE, SOURCE_COUNTERS,
+                               SOURCE_STRIDE, STATUS, VERSION, counter_addresses, is_mapped,
+                               read_waits, record_bytes, reset_values)
+from model.ru_ul_model import MAX_SOURCES
 from tb.ru_dl_env import RuDlEnv, watchdog
 
 __all__ = ["RuDlEnv", "watchdog", "start", "register_name", "check_all_registers",
@@ -15,9 +16,11 @@ UNMAPPED = (0x018, 0x01C, 0x020, 0x0FC, 0x124, 0x128, 0x13C, 0x160, 0x1FC, 0x214
             0x258, 0x25C, 0x278, 0x2B8, 0x2C0, 0x2D4, 0x300, 0x800, 0xFFC)
 
 
-async def start(dut, cfg, cycles=20_000, seed=1):
+async def start(dut, cfg, cycles=20_000, seed=1, enable=True):
+    """The environment after reset. With enable false, CTRL keeps its reset
+    value even where the build clears the enables."""
     env = RuDlEnv(dut, cfg=cfg, seed=seed, max_cycles=cycles)
-    await env.start()
+    await env.start(enable=enable)
     return env
 
 
@@ -56,7 +59,12 @@ def good_packet(env, rng, stream, count=2, step=0):
 
 
 def unmapped(cfg):
-    return [address for address in UNMAPPED if not is_mapped(cfg, address)]
+    """The unmapped addresses of the list, and every per-source counter of
+    the sources that the build leaves out."""
+    absent = [SOURCE_BASE + SOURCE_STRIDE * source + 4 * index
+              for source in range(cfg.sources, MAX_SOURCES)
+              for index in range(len(SOURCE_COUNTERS))]
+    return [address for address in UNMAPPED + tuple(absent) if not is_mapped(cfg, address)]
 
 
 def expected_reset(cfg):

@@ -8,8 +8,9 @@ import numpy as np
 from model.ru_dl_model import (CTRL, IRQ_ENABLE, STATUS, STATUS_DL_IDLE, STATUS_UL_IDLE,
                                RuConfig, RuDownlink, reset_values)
 from ru_regs_common import check_all_registers, good_packet, start, watchdog
+from tb.ru_config import suite_config
 
-CFG = RuConfig.DEFAULT
+CFG = suite_config(RuConfig)
 
 # Cycles from a packet beat's transfer to a read's access phase that the idle
 # bit may trail it by. The specification gives no figure; three cycles cover
@@ -157,6 +158,7 @@ async def test_reset_rules(dut):
                           f"{first.cycle}, release in {env.releases[-1]}")
         errors += [f"round {round_number}: {text}"
                    for text in await check_all_registers(env, reset_values(CFG))]
+        await env.enable_traffic()
     env.send(good_packet(env, rng, 0, 2))
     await env.drain()
     await env.finish(log=dut._log)

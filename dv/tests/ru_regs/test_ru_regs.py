@@ -8,11 +8,12 @@ import numpy as np
 from model.ru_dl_model import (CONFIG, CTRL, CTRL_STATS_CLR, DL_STICKY, ID, ID_VALUE,
                                IRQ_ENABLE, STATUS, STATUS_STICKY, VERSION, RuConfig,
                                counter_addresses, ctrl_reset, reset_values, write_result)
+from tb.ru_config import suite_config
 from tb.signals import read_bit
 from ru_regs_common import (check_all_registers, good_packet, register_name, start,
                             unmapped, watchdog)
 
-CFG = RuConfig.DEFAULT
+CFG = suite_config(RuConfig)
 
 
 # =============================================================================
@@ -23,7 +24,7 @@ CFG = RuConfig.DEFAULT
 async def test_reset_values(dut):
     """Every mapped register at its reset value with the specified wait
     states, and address bits 1:0 ignored."""
-    env = await start(dut, CFG)
+    env = await start(dut, CFG, enable=False)
     errors = await check_all_registers(env, reset_values(CFG))
     for offset in (1, 2, 3):
         result = await env.read(ID + offset)
@@ -42,7 +43,7 @@ async def test_read_write_rules(dut):
     """RW fields with every byte strobe, STATS_CLEAR reading 0, read-only
     registers ignoring writes without an error, STATUS write-1-to-clear not
     touching the idle bits, and zero wait states on writes."""
-    env = await start(dut, CFG, seed=2)
+    env = await start(dut, CFG, seed=2, enable=False)
     rng = np.random.default_rng(2)
     expected = reset_values(CFG)
     errors = []
@@ -86,7 +87,7 @@ async def test_read_write_rules(dut):
 async def test_enable_bits_drive_the_ports(dut):
     """DL_ENABLE and UL_ENABLE clear hold s_axis_pkt_tready and
     s_axis_uldesc_tready low when nothing is in progress."""
-    env = await start(dut, CFG, seed=3)
+    env = await start(dut, CFG, seed=3, enable=False)
     errors = []
     for value, pkt, desc in ((0x0200_0002, 0, 1), (0x0200_0001, 1, 0), (0x0200_0000, 0, 0),
                              (0x0200_0003, 1, 1)):
@@ -104,7 +105,7 @@ async def test_enable_bits_drive_the_ports(dut):
 async def test_unmapped_addresses(dut):
     """Reads and writes of unmapped addresses complete with PSLVERR, read
     zero and change nothing; below 0x100 with no wait state."""
-    env = await start(dut, CFG, seed=4)
+    env = await start(dut, CFG, seed=4, enable=False)
     errors = []
     await env.write(IRQ_ENABLE, 0x0012_3400)
     expected = reset_values(CFG)

@@ -4,7 +4,7 @@
 
 import cocotb
 
-from model.ru_ul_model import UlDescriptor
+from model.ru_ul_model import MAX_SOURCES, UlDescriptor
 from tb import ru_regs
 from tb.ru_ul_env import (FATES, RuEnv, arithmetic_cover, arithmetic_rows, figure,
                           send_plan, watchdog)
@@ -23,28 +23,29 @@ async def test_framing_errors(dut):
     env = RuEnv(dut, seed=31, max_cycles=4_000, backpressure=0.3)
     await env.start()
     rng = env.rng
+    sources = env.cfg.sources
     plan = []
     for round_number in range(3):
         for fate in FATES[1:]:
-            for source in range(4):
-                mask = int(rng.integers(1, 16)) | (1 << source)
+            for source in range(sources):
+                mask = int(rng.integers(1, env.full_mask + 1)) | (1 << source)
                 fates = {source: fate}
-                other = int(rng.integers(0, 4))
+                other = int(rng.integers(0, sources))
                 if other != source and rng.random() < 0.5:
                     fates[other] = str(rng.choice(FATES))
                 plan.append((env.section(int(rng.integers(1, 4)), mask,
                                          shift=int(rng.integers(0, 3))), True, fates))
         # Sections whose descriptors are lost
         for _ in range(3):
-            plan.append((env.section(int(rng.integers(1, 3)), int(rng.integers(1, 16))),
-                         False, {}))
-    plan.append((env.section(2, 0xF), True, {}))
+            plan.append((env.section(int(rng.integers(1, 3)),
+                                     int(rng.integers(1, env.full_mask + 1))), False, {}))
+    plan.append((env.section(2, env.full_mask), True, {}))
     send_plan(env, plan, gaps=0.05)
     await env.drain(limit=4_000)
     result = await env.finish(log=dut._log)
 
     missing = [f"{name}[{s}]" for name in ("lost", "stale", "unmarked", "short", "long")
-               for s in range(4) if result.counters[f"{name}[{s}]"][0] == 0]
+               for s in range(sources) if result.counters[f"{name}[{s}]"][0] == 0]
     assert not missing, f"the stimulus met no case of {missing}"
 
 
@@ -61,6 +62,13 @@ INVALID = (
     dict(shift=3),
 )
 
+
+def invalid_cases(cfg):
+    """INVALID, and a mask bit at the configured source count where the
+    build has fewer sources than the mask has bits."""
+    extra = () if cfg.sources >= MAX_SOURCES else (dict(mask=1 << cfg.sources),)
+    return INVALID + extra
+
 VALID_EDGES = (
     dict(start_prb=272, prb_count=1),
     dict(start_prb=0, prb_count=273),
@@ -70,17 +78,18 @@ VALID_EDGES = (
 
 @cocotb.test(**watchdog(3_000))
 async def test_invalid_descriptors(dut):
-    """Descriptors that are not valid, of every kind the four-source build
-    can meet, between good sections: each is dropped and counted, and the
-    good sections around them pair as usual. The valid edge cases (the last
+    """Descriptors that are not valid, of every kind the build can meet,
+    between good sections: each is dropped and counted, and the good
+    sections around them pair as usual. The valid edge cases (the last
     PRB, 273 PRBs, reserved bits set) produce their sections."""
     env = RuEnv(dut, seed=32, max_cycles=3_000)
     await env.start()
     rng = env.rng
-    for fields in INVALID + VALID_EDGES:
-        env.send(env.section(int(rng.integers(1, 3)), int(rng.integers(1, 16))))
+    invalid = invalid_cases(env.cfg)
+    for fields in invalid + VALID_EDGES:
+        env.send(env.section(int(rng.integers(1, 3)), int(rng.integers(1, env.full_mask + 1))))
         base = dict(section_id=env.take_id(), tag=env.next_tag, start_prb=0, prb_count=1,
-                    mask=0xF, shift=0, reserved=0)
+                    mask=env.full_mask, shift=0, reserved=0)
         base.update(fields)
         desc = UlDescriptor(**base)
         if desc.problem(env.cfg):
@@ -90,11 +99,11 @@ async def test_invalid_descriptors(dut):
                               section_id=desc.section_id, start_prb=desc.start_prb,
                               reserved=desc.reserved)
         env.send(section)
-    env.send(env.section(1, 0xF))
+    env.send(env.section(1, env.full_mask))
     await env.drain()
     result = await env.finish(log=dut._log)
-    assert result.counters["ul_invalid"] == (len(INVALID), len(INVALID))
-    assert len(result.runs[0].invalid) == len(INVALID)
+    assert result.counters["ul_invalid"] == (len(invalid), len(invalid))
+    assert len(result.runs[0].invalid) == len(invalid)
 
 
 # =============================================================================
@@ -103,19 +112,21 @@ async def test_invalid_descriptors(dut):
 
 @cocotb.test(**watchdog(2_000))
 async def test_arithmetic(dut):
-    """Sums of one to four sources at every shift with full-scale values,
-    small values that give rounding ties, and random values: every beat
-    against the model, with ties to even and odd at shifts 1 and 2 and
+    """Sums of one to every built source at every shift with full-scale
+    values, small values that give rounding ties, and random values: every
+    beat against the model, with ties to even and odd at shifts 1 and 2 and
     saturation both ways at shifts 0 and 1 met."""
     env = RuEnv(dut, seed=33, max_cycles=2_000, backpressure=0.2)
     await env.start()
     rng = env.rng
+    full = env.full_mask
+    masks = (full, full, 0x7 & full, 0xB & full, 0x3, 1 << (env.cfg.sources - 1))
     for _ in range(4):
         for shift in range(3):
-            for mask in (0xF, 0xF, 0x7, 0xB, 0x3, 0x8):
+            for mask in masks:
                 prbs = int(rng.integers(1, 5))
-                data = {s: arithmetic_rows(env, 2 * prbs, shift) for s in range(4)
-                        if mask >> s & 1}
+                data = {s: arithmetic_rows(env, 2 * prbs, shift)
+                        for s in range(env.cfg.sources) if mask >> s & 1}
                 env.send(env.section(prbs, mask, shift=shift, data=data))
     await env.drain()
     result = await env.finish(log=dut._log)
@@ -219,8 +230,8 @@ async def test_ul_enable_cleared_with_queue(dut):
     beats, and the held descriptors follow once the bit is set again."""
     env = RuEnv(dut, seed=36, max_cycles=3_000)
     await env.start()
-    plan = [env.section(2, int(env.rng.integers(1, 16))) for _ in range(9)]
-    for source in range(4):
+    plan = [env.section(2, int(env.rng.integers(1, env.full_mask + 1))) for _ in range(9)]
+    for source in range(env.cfg.sources):
         env.src[source].paused = True
     for section in plan[:6]:
         env.send(section)
@@ -228,7 +239,7 @@ async def test_ul_enable_cleared_with_queue(dut):
     written = await env.set_ul_enable(False)
     for section in plan[6:]:
         env.send_desc(section.desc)
-    for source in range(4):
+    for source in range(env.cfg.sources):
         env.src[source].paused = False
     for section in plan[6:]:
         env.send(section, desc=False)

@@ -18,13 +18,15 @@ def random_plan(env, count):
         roll = rng.random()
         if roll < 0.04:
             kind = int(rng.integers(0, 4))
+            full = env.full_mask
             desc = UlDescriptor(section_id=env.take_id(), tag=env.next_tag,
                                 start_prb=[0, 200, 0, 0][kind], prb_count=[0, 100, 1, 1][kind],
-                                mask=[0xF, 0xF, 0, 0xF][kind], shift=[0, 0, 0, 3][kind])
+                                mask=[full, full, 0, full][kind], shift=[0, 0, 0, 3][kind])
             env.send_desc(desc)
             continue
         prbs = int(rng.integers(20, 40)) if rng.random() < 0.05 else int(rng.integers(1, 7))
-        section = env.section(prbs, int(rng.integers(1, 16)), shift=int(rng.integers(0, 3)))
+        section = env.section(prbs, int(rng.integers(1, env.full_mask + 1)),
+                              shift=int(rng.integers(0, 3)))
         fates = {source: str(rng.choice(FATES, p=FATE_WEIGHTS)) for source in section.beats}
         plan.append((section, rng.random() >= 0.04, fates))
     return plan
@@ -35,7 +37,7 @@ async def late_episode(env, prbs=4):
     complete, then its stale section is met by the next traffic."""
     rng = env.rng
     await env.drain(limit=6_000)
-    late, other = (int(v) for v in rng.choice(4, size=2, replace=False))
+    late, other = (int(v) for v in rng.choice(env.cfg.sources, size=2, replace=False))
     section = env.section(prbs, (1 << late) | (1 << other))
     env.send(section, sources=(other,))
     env.send_beats(late, section.beats[late], first_gap=2 * WINDOW + 8 * prbs + 150)
@@ -56,19 +58,19 @@ async def test_random_traffic(dut):
     rng = env.rng
     for part in range(3):
         plan = random_plan(env, 50)
-        for source in range(4):
+        for source in range(env.cfg.sources):
             first = [beat for section, _, _ in plan for beat in section.beats.get(source, [])]
             if first:
                 first[0].gap = int(rng.integers(0, 100))
         send_plan(env, plan, gaps=0.1)
 
         # Every source closes its open section before the next part
-        env.send(env.section(1, 0xF))
+        env.send(env.section(1, env.full_mask))
         if part < 2:
             await late_episode(env)
     await env.drain(limit=8_000)
     result = await env.finish(log=dut._log)
     shown = {name: value for name, value in result.counters.items() if value[1]}
     dut._log.info(f"model counters: {shown}")
-    assert result.counters["late[0]"][0] + result.counters["late[1]"][0] + \
-        result.counters["late[2]"][0] + result.counters["late[3]"][0] == 2
+    assert sum(result.counters[f"late[{source}]"][0]
+               for source in range(env.cfg.sources)) == 2

@@ -4,6 +4,7 @@
 
 import cocotb
 
+from model.ru_dl_model import config_value, ctrl_reset
 from tb import ru_regs
 from tb.ru_ul_env import RuEnv, watchdog
 
@@ -21,7 +22,7 @@ async def test_reset_in_traffic(dut):
     await env.start()
     rng = env.rng
     for _ in range(30):
-        env.send(env.section(int(rng.integers(1, 9)), int(rng.integers(1, 16)),
+        env.send(env.section(int(rng.integers(1, 9)), int(rng.integers(1, env.full_mask + 1)),
                              shift=int(rng.integers(0, 3))), gaps=0.1)
     await env.wait_for(lambda: len(env.epoch_beats()) >= 20, 1_000, "output beats")
     env.out.hold = True
@@ -38,15 +39,14 @@ async def test_reset_in_traffic(dut):
 
     # Reset values, with the first access starting in the first cycle after release
     first = await env.read(ru_regs.CTRL)
-    ctrl = ru_regs.CTRL_DL_ENABLE | ru_regs.CTRL_UL_ENABLE | \
-        ru_regs.WINDOW_RESET << ru_regs.WINDOW_LSB
+    ctrl = ctrl_reset(env.cfg)
     if first.cycle != release + 2 + first.waits:
         errors.append(f"first read completed in cycle {first.cycle}, release {release}")
     if first.data != ctrl or first.slverr:
         errors.append(f"CTRL reads {first.data:#x} (PSLVERR {first.slverr}) in the first "
                       f"cycle after reset, expected {ctrl:#x}")
-    config = 4 | 128 << 4 | 8 << 16
-    expected = {ru_regs.STATUS: 0x3, ru_regs.IRQ_ENABLE: 0, ru_regs.CONFIG: config,
+    expected = {ru_regs.STATUS: 0x3, ru_regs.IRQ_ENABLE: 0,
+                ru_regs.CONFIG: config_value(env.cfg),
                 ru_regs.ID: ru_regs.ID_VALUE, ru_regs.UL_COUNTERS["ul_beats"]: 0,
                 ru_regs.UL_COUNTERS["ul_sections"]: 0}
     for offset, value in expected.items():
@@ -54,15 +54,16 @@ async def test_reset_in_traffic(dut):
         if got != value:
             errors.append(f"register {offset:#05x} reads {got:#x} after reset, expected "
                           f"{value:#x}")
+    await env.enable_traffic()
 
     # The masters resume in mid-section, then send good sections
     tail = env.section(3, 0x3)
     for source in (0, 1):
         env.send_beats(source, tail.beats[source][2:])
     for _ in range(6):
-        env.send(env.section(int(rng.integers(1, 5)), int(rng.integers(1, 16)),
+        env.send(env.section(int(rng.integers(1, 5)), int(rng.integers(1, env.full_mask + 1)),
                              shift=int(rng.integers(0, 3))), gaps=0.1)
-    env.send(env.section(1, 0xF))
+    env.send(env.section(1, env.full_mask))
     await env.drain()
     result = await env.finish(log=dut._log)
     if result.counters["unmarked[0]"] != (4, 4) or result.counters["unmarked[1]"] != (4, 4):

@@ -7,8 +7,6 @@ import cocotb
 from model.ru_ul_model import unpack_ul_user
 from tb.ru_ul_env import RuEnv, figure, watchdog
 
-WINDOW = 512
-
 
 def sections_out(beats):
     """Output beats grouped by section, by their marks."""
@@ -30,14 +28,17 @@ def fills(group):
 
 @cocotb.test(**watchdog(4_000))
 async def test_ru1_link_down(dut):
-    """RU-1: descriptor N masks source 3 only and N+1 sources 0 and 1, and
-    source 3's link is down. The window runs out with the traffic of
-    sources 0 and 1 waiting, section N completes as zeros and the later
-    sections arrive whole."""
+    """RU-1: descriptor N masks the last source only and N+1 sources 0 and
+    1, and the last source's link is down. The window runs out with the
+    traffic of sources 0 and 1 waiting, section N completes as zeros and
+    the later sections, which leave the last source out, arrive whole."""
     env = RuEnv(dut, seed=21, max_cycles=4_000)
     await env.start()
-    plan = [env.section(6, 0x8), env.section(4, 0x3)]
-    plan += [env.section(int(env.rng.integers(1, 9)), int(env.rng.choice([1, 2, 3, 4, 5, 6, 7])))
+    dead = env.cfg.sources - 1
+    window = env.ctrl["window"]
+    plan = [env.section(6, 1 << dead), env.section(4, 0x3)]
+    plan += [env.section(int(env.rng.integers(1, 9)),
+                         int(env.rng.choice(list(range(1, 1 << dead)))))
              for _ in range(6)]
     for section in plan:
         env.send_desc(section.desc)
@@ -57,10 +58,11 @@ async def test_ru1_link_down(dut):
     first_in = min(env.accepted(s)[0].cycle for s in (0, 1))
     wait = groups[0][0].valid_cycle - first_in
     figure(dut._log, "ru1_window_wait_cycles", wait)
-    if wait < WINDOW:
-        errors.append(f"section N sent {wait} cycles after traffic waited, window {WINDOW}")
-    if result.counters["late[3]"] != (1, 1) or result.counters["ul_zero_sections"] != (1, 1):
-        errors.append(f"model counts {result.counters['late[3]']} late, "
+    if wait < window:
+        errors.append(f"section N sent {wait} cycles after traffic waited, window {window}")
+    late = result.counters[f"late[{dead}]"]
+    if late != (1, 1) or result.counters["ul_zero_sections"] != (1, 1):
+        errors.append(f"model counts {late} late, "
                       f"{result.counters['ul_zero_sections']} zero sections")
     assert not errors, "\n".join(errors)
 
@@ -113,21 +115,23 @@ async def test_ru1_sources_stop_mid_section(dut):
 
 @cocotb.test(**watchdog(7_000))
 async def test_ru2_dead_source(dut):
-    """RU-2: every section masks four sources, source 3 is dead for five
-    273-PRB sections at full load. After the first window the output
-    carries one beat a cycle; source 3 then returns and is paired again."""
+    """RU-2: every section masks every built source, the last source is dead
+    for five 273-PRB sections at full load. After the first window the
+    output carries one beat a cycle; the source then returns and is paired
+    again."""
     env = RuEnv(dut, seed=23, max_cycles=7_000)
     await env.start()
-    plan = [env.section(273, 0xF, shift=2, start_prb=0) for _ in range(8)]
+    plan = [env.section(273, env.full_mask, shift=2, start_prb=0) for _ in range(8)]
     dead = 5
+    last = env.cfg.sources - 1
     for section in plan:
         env.send_desc(section.desc)
-    for source in range(3):
+    for source in range(last):
         env.send_beats(source, [b for s in plan for b in s.beats[source]])
 
-    # Source 3 returns in the middle of the last dead section
+    # The last source returns in the middle of the last dead section
     await env.output_count(546 * (dead - 1) + 273, limit=5_000)
-    env.send_beats(3, [b for s in plan[dead:] for b in s.beats[3]])
+    env.send_beats(last, [b for s in plan[dead:] for b in s.beats[last]])
     await env.drain()
     result = await env.finish(log=dut._log)
 
@@ -139,13 +143,13 @@ async def test_ru2_dead_source(dut):
     whole = (len(beats) - 1) / (beats[-1].cycle - beats[0].cycle)
     figure(dut._log, "ru2_dead_beats_per_cycle", rate)
     figure(dut._log, "ru2_all_beats_per_cycle", whole)
-    first_in = min(env.accepted(s)[0].cycle for s in range(3))
+    first_in = min(env.accepted(s)[0].cycle for s in range(last))
     figure(dut._log, "ru2_first_beat_wait_cycles", beats[0].valid_cycle - first_in)
     if span != len(dead_beats) - 1:
         errors.append(f"{len(dead_beats)} beats of the dead sections took {span + 1} cycles")
     if whole < 0.999:
         errors.append(f"{whole:.4f} beats a cycle over the whole run")
-    wanted = {number: {3: "late"} for number in range(dead)}
+    wanted = {number: {last: "late"} for number in range(dead)}
     got = {s.number: s.absent for s in result.sections if s.absent}
     if got != wanted:
         errors.append(f"model absence {got}, expected {wanted}")
@@ -185,9 +189,10 @@ async def test_ru3_sixteen_lost_sections(dut):
     env = RuEnv(dut, seed=24, max_cycles=3_000, backpressure=0.3)
     await env.start()
     rng = env.rng
-    plan = [env.section(2, 0xF)]
-    plan += [env.section(int(rng.integers(1, 4)), int(rng.integers(1, 16))) for _ in range(16)]
-    plan += [env.section(int(rng.integers(1, 6)), 0xF) for _ in range(6)]
+    plan = [env.section(2, env.full_mask)]
+    plan += [env.section(int(rng.integers(1, 4)), int(rng.integers(1, env.full_mask + 1)))
+             for _ in range(16)]
+    plan += [env.section(int(rng.integers(1, 6)), env.full_mask) for _ in range(6)]
     for section in plan:
         env.send_desc(section.desc)
     for number, section in enumerate(plan):
@@ -216,7 +221,8 @@ async def test_ru3_sixteen_absent_by_window(dut):
     await env.cycles(100)
 
     # Sources 0 and 1 return before the descriptors of the good sections
-    good = [env.section(int(env.rng.integers(1, 5)), int(env.rng.choice([3, 7, 11, 15])))
+    masks = [mask for mask in range(env.full_mask + 1) if mask & 0x3 == 0x3]
+    good = [env.section(int(env.rng.integers(1, 5)), int(env.rng.choice(masks)))
             for _ in range(5)]
     for section in good:
         env.send(section, desc=False)
@@ -245,16 +251,19 @@ async def test_ru3_sixteen_absent_by_window(dut):
 
 @cocotb.test(**watchdog(3_000))
 async def test_ru5_skew_200(dut):
-    """RU-5: source 3 runs 200 cycles behind the others through back-to-back
-    sections with WINDOW 512: nothing is lost or late."""
+    """RU-5: the last source runs 200 cycles behind the others through
+    back-to-back sections with WINDOW at its reset value (512 shipped, 300
+    at the medium size): nothing is lost or late."""
     env = RuEnv(dut, seed=26, max_cycles=3_000)
     await env.start()
-    plan = [env.section(int(env.rng.integers(20, 80)), 0xF, shift=1) for _ in range(6)]
+    last = env.cfg.sources - 1
+    plan = [env.section(int(env.rng.integers(20, 80)), env.full_mask, shift=1)
+            for _ in range(6)]
     for section in plan:
         env.send_desc(section.desc)
-    for source in range(4):
+    for source in range(env.cfg.sources):
         env.send_beats(source, [b for s in plan for b in s.beats[source]],
-                       first_gap=200 if source == 3 else 0)
+                       first_gap=200 if source == last else 0)
     await env.drain()
     result = await env.finish(log=dut._log)
     absent = [s.absent for s in result.sections if s.absent]
@@ -263,32 +272,34 @@ async def test_ru5_skew_200(dut):
 
 @cocotb.test(**watchdog(5_000))
 async def test_ru5_skew_600(dut):
-    """RU-5: source 3 sends each of three sections 600 cycles after the
-    others with WINDOW 512. Each section goes out with zeros for source 3
-    and counts it late, its late section is stale for the next one, and a
-    last section with every source on time is whole."""
+    """RU-5: the last source sends each of three sections 600 cycles after
+    the others with WINDOW at its reset value (512 shipped, 300 at the
+    medium size). Each section goes out with zeros for that source and
+    counts it late, its late section is stale for the next one, and a last
+    section with every source on time is whole."""
     env = RuEnv(dut, seed=27, max_cycles=5_000)
     await env.start()
     episodes = 3
+    late = env.cfg.sources - 1
     for episode in range(episodes):
-        section = env.section(16, 0xF)
+        section = env.section(16, env.full_mask)
         env.send_desc(section.desc)
-        for source in range(3):
+        for source in range(late):
             env.send_beats(source, section.beats[source], first_gap=50)
-        env.send_beats(3, section.beats[3], first_gap=650)
+        env.send_beats(late, section.beats[late], first_gap=650)
         await env.wait_for(lambda: env.src.empty, 1_000, "late section")
         await env.cycles(60)
-    last = env.section(16, 0xF)
+    last = env.section(16, env.full_mask)
     env.send(last)
     await env.drain()
     result = await env.finish(log=dut._log)
 
     errors = []
     got = {s.number: s.absent for s in result.sections if s.absent}
-    wanted = {number: {3: "late"} for number in range(episodes)}
+    wanted = {number: {late: "late"} for number in range(episodes)}
     if got != wanted:
         errors.append(f"model absence {got}, expected {wanted}")
-    if result.counters["late[3]"] != (3, 3) or result.counters["stale[3]"] != (3, 3):
-        errors.append(f"model counts late {result.counters['late[3]']}, stale "
-                      f"{result.counters['stale[3]']}")
+    counted = (result.counters[f"late[{late}]"], result.counters[f"stale[{late}]"])
+    if counted != ((3, 3), (3, 3)):
+        errors.append(f"model counts late {counted[0]}, stale {counted[1]}")
     assert not errors, "\n".join(errors)

@@ -209,22 +209,23 @@ async def test_window_max_written_down(dut):
 # =============================================================================
 
 async def babble_run(dut, seed, window):
-    """Source 2 streams unmarked beats without a pause and source 3 a stale
-    273-PRB section and then unmarked beats, while sources 0 and 1 carry
-    eight 20-PRB sections of all four sources. Every section completes, the
-    output waits no longer than the second expiry, and the output and
-    counters match the model."""
+    """The last source but one streams unmarked beats without a pause and
+    the last source a stale 273-PRB section and then unmarked beats, while
+    the others (sources 0 and 1 of four) carry eight 20-PRB sections of
+    every source. Every section completes, the output waits no longer than
+    the second expiry, and the output and counters match the model."""
     env = RuEnv(dut, seed=seed, max_cycles=20_000)
     await env.start()
     if window != env.cfg.window_reset:
         await env.set_window(window)
     second = second_expiry(env, window)
-    plan = [env.section(20, 0xF, shift=1) for _ in range(8)]
+    junk, stale = env.cfg.sources - 2, env.cfg.sources - 1
+    plan = [env.section(20, env.full_mask, shift=1) for _ in range(8)]
     traffic = {source: [beat for section in plan for beat in section.beats[source]]
-               for source in (0, 1)}
-    traffic[2] = junk_beats(env, 5_000, last_every=37)
+               for source in range(junk)}
+    traffic[junk] = junk_beats(env, 5_000, last_every=37)
     first_id = plan[0].desc.section_id
-    traffic[3] = stale_beats(env, (first_id - 9) & 0xFFFF) + junk_beats(env, 3_000)
+    traffic[stale] = stale_beats(env, (first_id - 9) & 0xFFFF) + junk_beats(env, 3_000)
     await preload(env, traffic)
     for section in plan:
         env.send_desc(section.desc)
@@ -237,11 +238,11 @@ async def babble_run(dut, seed, window):
     check_gaps(env, second, errors, f"babble_window{window}", held=True)
     late = [section.absent for section in result.sections]
     figure(dut._log, f"babble_window{window}_absent", late)
-    if result.counters["unmarked[2]"] != (5_000, 5_000):
-        errors.append(f"model counts {result.counters['unmarked[2]']} unmarked at source 2")
-    if result.counters["unmarked[3]"] != (3_000, 3_000):
-        errors.append(f"model counts {result.counters['unmarked[3]']} unmarked at source 3")
-    if not all(2 in absent and 3 in absent for absent in late):
+    for source, count in ((junk, 5_000), (stale, 3_000)):
+        counted = result.counters[f"unmarked[{source}]"]
+        if counted != (count, count):
+            errors.append(f"model counts {counted} unmarked at source {source}")
+    if not all(junk in absent and stale in absent for absent in late):
         errors.append(f"model absence {late}")
     assert not errors, "\n".join(errors)
 
@@ -423,6 +424,7 @@ async def test_reset_in_second_expiry_count(dut):
                       "the first section")
     await env.reset(cycles=4)
     await env.set_window(100)
+    await env.enable_traffic()
 
     after = env.section(2, 0x3)
     env.send(after, sources=(0,))
