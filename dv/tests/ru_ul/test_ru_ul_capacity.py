@@ -6,6 +6,7 @@ import cocotb
 
 from model.ru_ul_model import RuConfig
 from tb import ru_regs
+from tb.ru_config import suite_config
 from tb.ru_ul_env import RuEnv, figure, watchdog
 
 START_GAP     = 12
@@ -15,7 +16,7 @@ HOLD_CYCLES   = 120
 # earlier than the head, so a lead of C - 5 beats is the largest that no
 # implementation may stall
 HEAD_LIMIT    = 4
-DEPTH         = RuConfig.DEFAULT.src_fifo_depth
+DEPTH         = suite_config(RuConfig).src_fifo_depth
 
 
 async def fifo_depth(env, errors):
@@ -176,4 +177,52 @@ async def test_skew_depth_less_one(dut):
     if any(stalls):
         errors.append(f"lead of {depth - 1} beats: TREADY low with TVALID high for "
                       f"{stalls} cycles on sources 0 and 1")
+    assert not errors, "\n".join(errors)
+
+
+# =============================================================================
+# Descriptor queue
+# =============================================================================
+
+@cocotb.test(**watchdog(2_000))
+async def test_descriptor_queue_depth(dut):
+    """Three descriptors more than the queue depth offered with every source
+    held: the queue takes exactly CONFIG.DESC_DEPTH, the active one
+    included, and holds TREADY low for the next. Once the sources run,
+    every section completes in order against the model."""
+    env = RuEnv(dut, seed=46, max_cycles=2_000)
+    await env.start()
+    errors = []
+    config = await env.read_data(ru_regs.CONFIG)
+    depth = (config >> 16) & 0xFF
+    if depth != env.cfg.desc_depth:
+        errors.append(f"CONFIG.DESC_DEPTH reads {depth}, configured {env.cfg.desc_depth}")
+    depth = env.cfg.desc_depth
+
+    plan = [env.section(2, int(env.rng.integers(1, env.full_mask + 1)))
+            for _ in range(depth + 3)]
+    for source in range(env.cfg.sources):
+        env.src[source].paused = True
+    for section in plan:
+        env.send(section)
+    start = env.cycle
+    await env.cycles(HOLD_CYCLES)
+    taken = len(env.desc.accepted)
+    valid = env.traces["desc_valid"][start:env.cycle]
+    held = int((valid & (1 - env.traces["desc_ready"][start:env.cycle])).sum())
+    figure(dut._log, "queue_descriptors_taken", taken)
+    if taken != depth:
+        errors.append(f"{taken} descriptors taken with the sources held, expected exactly "
+                      f"{depth}")
+    if held < HOLD_CYCLES - depth - 4:
+        errors.append(f"descriptor TREADY low in only {held} of the {HOLD_CYCLES} cycles "
+                      "with the queue full")
+
+    for source in range(env.cfg.sources):
+        env.src[source].paused = False
+    await env.drain()
+    result = await env.finish(log=dut._log)
+    if len(result.sections) != len(plan):
+        errors.append(f"the model completes {len(result.sections)} sections, expected "
+                      f"{len(plan)}")
     assert not errors, "\n".join(errors)
