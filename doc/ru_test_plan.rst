@@ -35,6 +35,18 @@ output beat is compared in order, the beats of an epoch cut by a reset must
 be a prefix of its expected beats, and the counters, the sticky bits and
 irq are read over APB and compared modulo 2^counter_w.
 
+The configuration of the top level is named by its suite, in the setting
+``FHC_RU_CFG`` of ``suite.json`` (``DEFAULT``, ``SMALL`` or ``MEDIUM``,
+``DEFAULT`` when the suite names none). Both environments build the model
+from it, so the source count, the FIFO depth C, the queue depth, the
+counter width and the reset values of CTRL follow the build, and the tests
+take their masks, skews and expected register values from it. Where the
+build clears the enables at reset, the environment sets both after the
+first reset, and a test sets them again after a reset that it follows with
+traffic. The write is checked every time: the packet and descriptor TREADY
+low before it, no PSLVERR, CTRL read back, and both TREADY high two cycles
+after it.
+
 The suites of this plan are listed below. Every suite runs on both
 simulators with the fixed seed of ``dv/run_tests.py``.
 
@@ -53,7 +65,58 @@ Suite                  Testbench
                        their own, shipped and small configurations
 ``ru_cover``           Top-level tests written for cover points that the
                        other suites did not reach
+``ru_medium``          The modules of ``ru_regs``, ``ru_ul`` and ``ru_dl``
+                       against ``FHC_RU_CFG_MEDIUM`` through
+                       ``fhc_ru_medium``, and its reset values
 =====================  ===================================================
+
+1.1 Medium size
+---------------
+
+The suite ``ru_medium`` takes its modules from the folders of ``ru_regs``,
+``ru_ul`` and ``ru_dl``, and runs every test of those three suites at the
+medium size. None of them is left out, because none depends on the size
+once its values come from the configuration. The tests that change with
+the size are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - At the medium size
+   * - ``test_ru_ul_rate.test_skew_below_fifo_depth``,
+       ``test_skew_beyond_fifo_depth``
+     - Skews of C * 100 / 128 and C * 200 / 128 cycles, 50 and 100,
+       either side of C - 5 = 59
+   * - ``test_ru_ul_capacity`` tests
+     - C = 64 read in CONFIG.FIFO_DEPTH, leads of 59, 63 and 65 beats,
+       and a queue of 6 filled with 9 descriptors offered
+   * - ``test_ru_ul_review.test_ru1_link_down``, ``test_ru2_dead_source``
+       and ``test_ru5_skew_600``
+     - The dead or late source is source 2, and the wait is checked
+       against the WINDOW reset value of 300
+   * - ``test_ru_ul_review.test_ru5_skew_200``
+     - The skew stays 200 cycles, below the WINDOW of 300
+   * - ``test_ru_ul_errors.test_invalid_descriptors``
+     - Adds a mask with bit 3 set, which names a source that is not built
+   * - ``test_ru_ul_errors.test_ul_enable_cleared_with_queue``
+     - The six queued descriptors fill the queue of 6
+   * - ``test_ru_ul_window`` babble tests
+     - Source 0 carries the sections, source 1 sends junk and source 2
+       the stale section. ``test_babble_window_max`` counts 66,929
+       unmarked beats, so UL_UNMARKED[1] wraps at 16 bits
+   * - ``test_ru_regs.test_unmapped_addresses``
+     - Adds every per-source counter of source 3, which is not built
+   * - Reset tests of the three suites
+     - An access starts in the first cycle after the release, CTRL reads
+       0x012C0000, and the enables are written again before the traffic
+       that follows
+
+The suites ``ru_regs/small`` and ``ru_small`` are not run at the medium
+size, because their tests are the 4-bit counter wraps and the 2-source
+register map of the small size. ``ru_cover``, ``ru_sys_dl``,
+``ru_sys_ul`` and the unit suites keep the shipped configuration.
 
 2 Features and tests
 ====================
@@ -224,7 +287,8 @@ The uplink features are listed below.
        ``c_desc_reserved_set``, ``c_desc_dropped``
    * - Descriptor queue full, TREADY low, sections in order
      - 4.1
-     - ``test_ru_small.test_small_queue_full``
+     - ``test_ru_small.test_small_queue_full``,
+       ``test_ru_ul_capacity.test_descriptor_queue_depth``
      - ``c_desc_taken``, ``c_desc_queue_full``
    * - Lost, stale and unmarked source sections, short by TLAST and by a
        mark, long through TLAST and to a mark
@@ -540,6 +604,9 @@ Both simulators printed the same values.
    * - ``small_queue_descriptors_taken``
      - 4
      - Descriptors taken with the sources held, queue depth 4
+   * - ``queue_descriptors_taken``
+     - 8, 6
+     - The same at the shipped and the medium size
    * - ``ru1_window_wait_cycles``
      - 521
      - Wait of section N in RU-1, at least WINDOW (512)
@@ -842,14 +909,14 @@ divide by 4 to -32768 and 32767.
 
 The cases below are not tested or are tested only in part.
 
-* Only the shipped configuration and ``FHC_RU_CFG_SMALL`` are simulated in
-  full. ``FHC_RU_CFG_MEDIUM`` (three sources, 64-beat FIFOs, a queue of 6,
-  16-bit counters, both enables cleared at reset and a window of 300) is
-  linted, elaborated and synthesized through ``fhc_ru_medium``, and its
-  suite ru_medium checks only the reset values of CTRL and CONFIG and the
-  TREADY outputs after reset. Queue depths of 2 and 15, FIFO depths of 8
-  and 32, other counter widths and a PRB limit other than 273 are not
-  built, and no build is tried with a value out of range.
+* Three configurations are simulated: the shipped one, ``FHC_RU_CFG_SMALL``
+  and ``FHC_RU_CFG_MEDIUM``. The medium size runs the tests of
+  ``ru_regs``, ``ru_ul`` and ``ru_dl`` (Section 1.1), but not the
+  coverage, system and unit suites. Queue depths of 2 and 15, FIFO depths
+  of 8 and 32, counter widths other than 4, 16 and 32, WINDOW reset values
+  other than 64, 300 and 512, and a PRB limit other than 273 are not
+  built, and no build is tried with a value out of range. The enables are
+  cleared at reset only together, never one alone.
 * PPROT is driven to 0 in every access.
 * The bound of 4 cycles from a source beat's acceptance to its FIFO head
   (Section 4.2) is not measured at the ports. The uplink model assumes it
@@ -866,7 +933,7 @@ The cases below are not tested or are tested only in part.
   limit of 131071 is not reached, because both thresholds lie below it.
 * ``test_skew_depth_less_one`` still expects no backpressure at a lead of
   C - 1 beats, against the C - 5 that Sections 4.2 and 4.6 now allow, and
-  is listed as a known failure.
+  is listed as a known failure at the shipped and the medium size.
 * An engine fed by the uplink output and not reset with it (Section 6) is
   simulated only with its descriptors at most four sections ahead of the
   link, which keeps the sections lost to the reset within the engine's tag
