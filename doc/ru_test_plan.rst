@@ -111,7 +111,9 @@ the size are listed below.
    * - Reset tests of the three suites
      - An access starts in the first cycle after the release, CTRL reads
        0x012C0000, and the enables are written again before the traffic
-       that follows
+       that follows. ``test_enables_after_reset_in_traffic`` checks that
+       the descriptor and packet ports hold their transfers for 60 cycles
+       until then
 
 The suites ``ru_regs/small`` and ``ru_small`` are not run at the medium
 size, because their tests are the 4-bit counter wraps and the 2-source
@@ -434,6 +436,12 @@ The uplink features are listed below.
      - 6
      - ``test_ru_ul_reset.test_reset_in_traffic``
      - ``c_reset_in_section``
+   * - Descriptor and packet ports after a reset in traffic, taking
+       transfers at once with their enables set at reset and holding
+       TREADY low with them clear until the enables are written
+     - 6, 7.2
+     - ``test_ru_ul_reset.test_enables_after_reset_in_traffic``
+     - ``c_reset_in_section``
    * - The uplink output compressed by the engine, with skew, gaps and
        framing errors
      - 2.6
@@ -543,7 +551,10 @@ The rate and review tests print each measured figure on a line of its own,
 of the form ``figure: NAME VALUE``, and assert it against its target. The
 figures of the last run are listed below.
 
-Both simulators printed the same values.
+Both simulators printed the same values. The medium size printed the
+same values as the shipped configuration, except in the rows given for it,
+in ``queue_descriptors_taken`` and in the beats taken by the capacity
+tests (64 rather than 128).
 
 .. list-table::
    :header-rows: 1
@@ -596,10 +607,14 @@ Both simulators printed the same values.
      - 9
      - At most 16 cycles (Section 4.6). The least was also 9
    * - ``skew100_stall_cycles``, ``skew200_stall_cycles``
-     - [0, 0, 0, 0], [74, 74, 74, 0]
+     - [0, 0, 0, 0], [77, 77, 77, 0]
      - Source stall cycles at a skew of 100 and of 200 cycles
+   * - ``skew50_stall_cycles``, ``skew100_stall_cycles`` at the medium
+       size
+     - [0, 0, 0], [41, 41, 0]
+     - The same with 64-beat FIFOs and three sources
    * - ``small_skew8_stall_cycles``, ``small_skew40_stall_cycles``
-     - [0, 0], [26, 0]
+     - [0, 0], [29, 0]
      - The same with 16-beat FIFOs
    * - ``small_queue_descriptors_taken``
      - 4
@@ -610,6 +625,10 @@ Both simulators printed the same values.
    * - ``ru1_window_wait_cycles``
      - 521
      - Wait of section N in RU-1, at least WINDOW (512)
+   * - ``ru1_window_wait_cycles``, ``ru2_first_beat_wait_cycles`` at the
+       medium size
+     - 309, 309
+     - The same against the WINDOW reset value of 300
    * - ``ru2_dead_beats_per_cycle``, ``ru2_all_beats_per_cycle``
      - 1.000, 1.000
      - Output rate with a dead source after the first window (RU-2)
@@ -624,9 +643,14 @@ Both simulators printed the same values.
      - First beat after WINDOW is lowered below the count, at most 16
    * - ``skew123_stall_cycles``, ``skew127_stall_cycles``,
        ``skew129_stall_cycles``
-     - [0, 0], [1, 0], [3, 0]
+     - [0, 0], [4, 0], [6, 0]
      - Stall cycles of the leading and lagging source at a lead of C - 5,
-       C - 1 and C + 1 beats, with the 132-beat port
+       C - 1 and C + 1 beats. The stall at C - 1 is the known failure of
+       Section 6
+   * - ``skew59_stall_cycles``, ``skew63_stall_cycles``,
+       ``skew65_stall_cycles`` at the medium size
+     - [0, 0], [4, 0], [6, 0]
+     - The same with C = 64
    * - ``window_max_lowered_first_beat_after_write_cycles``
      - 7
      - First beat after WINDOW 65535 is lowered to 1000 with the count near
