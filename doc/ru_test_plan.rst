@@ -75,7 +75,8 @@ Suite                  Testbench
 
 The suite ``ru_medium`` takes its modules from the folders of ``ru_regs``,
 ``ru_ul`` and ``ru_dl``, and runs every test of those three suites at the
-medium size. None of them is left out, because none depends on the size
+medium size. Its own modules check the reset values and UL_BEATS wrapping
+at 16 bits after 66,066 beats. None of them is left out, because none depends on the size
 once its values come from the configuration. The tests that change with
 the size are listed below.
 
@@ -499,6 +500,12 @@ The register features are listed below.
        ``test_ru_small.test_small_uplink_counter_wrap``,
        ``test_ru_small.test_small_downlink_counter_wrap``
      - ``c_counter_wrap``
+   * - UL_BEATS and UL_UNMARKED wrapping at 16 bits in traffic, and
+       STATS_CLEAR after the wrap
+     - 7.3, 8
+     - ``test_ru_medium_counters.test_beat_counter_wraps``,
+       ``test_ru_ul_window.test_babble_window_max`` at the medium size
+     - None
    * - Each sticky bit, IRQ_ENABLE per bit, irq
      - 7.2
      - ``test_ru_regs.test_sticky_bits_and_irq``,
@@ -940,7 +947,9 @@ The cases below are not tested or are tested only in part.
   of 8 and 32, counter widths other than 4, 16 and 32, WINDOW reset values
   other than 64, 300 and 512, and a PRB limit other than 273 are not
   built, and no build is tried with a value out of range. The enables are
-  cleared at reset only together, never one alone.
+  cleared at reset only together, never one alone. At 16 bits only
+  UL_BEATS and UL_UNMARKED are taken past their wrap, and no downlink
+  counter is.
 * PPROT is driven to 0 in every access.
 * The bound of 4 cycles from a source beat's acceptance to its FIFO head
   (Section 4.2) is not measured at the ports. The uplink model assumes it
