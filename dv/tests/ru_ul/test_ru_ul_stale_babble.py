@@ -84,27 +84,35 @@ def check_rate(env, errors, name):
     figure(env.dut._log, f"{name}_longest_gap_inside_section_cycles", worst)
 
 
-def check_discards(env, errors, name, held, marks, second):
+def check_discards(env, errors, name, sections, held, marks, second):
     """The babbler's port is full and its head is popped once a cycle while
     it discards, so the beats popped by a cycle are those accepted less C.
-    At the first beat of each held section the head must be in the middle
-    of a stale section. The discard then goes on while the source is
-    absent, up to the next marked beat, which stays at the head, so once
-    the discard is done and until the section ends the port holds exactly
-    C beats behind that mark."""
+    At the first beat of each listed section the head must be in the middle
+    of a stale section. The discard then goes on, while the source is
+    absent or outside the mask, up to the next marked beat, which stays at
+    the head, so once the discard is done and until the section ends the
+    port holds exactly C beats behind that mark. A held section must also
+    wait for its second expiry. Once the source has sent its last beat its
+    port is no longer full, so the head is not measured after that. Returns
+    the sections measured and those in which the mark was seen held."""
     depth = env.cfg.src_fifo_depth
     cycles = [item.cycle for item in env.accepted(BABBLER)]
     beats = env.epoch_beats()
     spans = section_spans(env)
-    checked = 0
-    for number in held:
+    measured = checked = 0
+    for number in sections:
         first, last = spans[number]
         start = beats[first].valid_cycle
         end = beats[last].valid_cycle
         wait = start - (beats[first - 1].valid_cycle if first else env.desc.accepted[0].cycle)
-        if wait < second:
+        if number in held and wait < second:
             errors.append(f"{name}: section {number} first beat {wait} cycles after the beat "
                           f"before it, before the second expiry at a count of {second}")
+        if accepted_by(cycles, start) >= len(cycles):
+            figure(env.dut._log, f"{name}_section{number}_head_at_release",
+                   "not measured, the source has sent every beat")
+            continue
+        measured += 1
         head = accepted_by(cycles, start) - depth
         stale = head // STALE_BEATS
         phase = head - stale * STALE_BEATS
@@ -138,8 +146,9 @@ def check_discards(env, errors, name, held, marks, second):
                           f"the {PHASE_MARGIN + 1} cycles before cycle {probe + 1} while "
                           "its marked beat waits at the head")
         checked += 1
-    figure(env.dut._log, f"{name}_sections_with_held_mark_checked", checked)
-    return checked
+    figure(env.dut._log, f"{name}_sections_measured", measured)
+    figure(env.dut._log, f"{name}_sections_with_mark_held_checked", checked)
+    return measured, checked
 
 
 def expect_counters(result, errors, expected):
@@ -154,25 +163,28 @@ def expect_counters(result, errors, expected):
 # =============================================================================
 
 async def stale_babble_run(dut, seed, window, sizes, stale_count, cut=(), own=None,
-                           max_cycles=12_000):
+                           masks=None, held=range(4), max_cycles=12_000):
     """Source 2 sends stale_count back-to-back 273-PRB stale sections
     without a pause, while sources 0 and 1 carry sections of the given
-    sizes, all of mask 0x7. Each of the first four sections waits for its
-    second expiry, which falls in the middle of a stale discard. With own
-    set, source 2 pauses after its stale sections and then sends its own
-    section for that descriptor, which pairs."""
+    sizes, of mask 0x7 unless masks gives others. Each held section waits
+    for its second expiry, which falls in the middle of a stale discard.
+    With own set, source 2 pauses after its stale sections and then sends
+    its own section for that descriptor, which pairs."""
     env = RuEnv(dut, seed=seed, max_cycles=max_cycles)
     await env.start()
     if window != env.cfg.window_reset:
         await env.set_window(window)
     second = second_expiry(env, window)
-    name = f"stale_babble_window{window}" + ("_own" if own is not None else "")
+    name = (f"stale_babble_window{window}" + ("_own" if own is not None else "")
+            + ("_unmasked" if masks else ""))
 
-    plan = [env.section(prbs, MASK) for prbs in sizes]
+    masks = masks or [MASK] * len(sizes)
+    plan = [env.section(prbs, mask) for prbs, mask in zip(sizes, masks)]
     ids = stale_ids(env, plan[0].desc.section_id, len(plan), stale_count)
     traffic = {source: [beat for section in plan for beat in section.beats[source]]
                for source in (0, 1)}
     traffic[BABBLER] = babble(env, ids, cut)
+    masked = [number for number, mask in enumerate(masks) if (mask >> BABBLER) & 1]
     marks = [number * STALE_BEATS for number in range(stale_count + 1)]
     if own is not None:
         own_beats = list(plan[own].beats[BABBLER])
@@ -191,19 +203,24 @@ async def stale_babble_run(dut, seed, window, sizes, stale_count, cut=(), own=No
         errors.append(f"{len(env.epoch_beats())} output beats, expected {total}")
     check_gaps(env, second, errors, name, held=True)
     check_rate(env, errors, name)
-    held = range(4)
-    checked = check_discards(env, errors, name, held, marks, second)
+    watched = sorted(set(held) | {number for number in range(count) if number not in masked
+                                  and number - 1 in held})
+    measured, checked = check_discards(env, errors, name, watched, set(held), marks, second)
+    if measured < 4:
+        errors.append(f"{name}: the babbler's head measured at the release of only {measured} "
+                      "sections, the test needs 4")
     if checked < 2:
-        errors.append(f"{name}: only {checked} held sections end with the babbler's marked "
-                      "beat waiting at its head, the test needs 2")
+        errors.append(f"{name}: only {checked} sections end with the babbler's marked beat "
+                      "waiting at its head, the test needs 2")
 
     # Model against the intent of the stimulus
     absent = [section.absent for section in result.sections]
     figure(dut._log, f"{name}_absent", absent)
-    intended = [{} if number == own else {BABBLER: "late"} for number in range(count)]
+    intended = [{BABBLER: "late"} if number in masked and number != own else {}
+                for number in range(count)]
     if absent != intended:
         errors.append(f"model absence {absent}, the test meant {intended}")
-    late = count - (own is not None)
+    late = len(masked) - (own is not None)
     expect_counters(result, errors, {"stale[2]": stale_count, "late[2]": late,
                                      "unmarked[2]": 0, "lost[2]": 0, "short[2]": 0,
                                      "long[2]": 0, "ul_sections": count})
@@ -221,7 +238,9 @@ async def stale_babble_run(dut, seed, window, sizes, stale_count, cut=(), own=No
 # Tests
 # =============================================================================
 
-BABBLE_SIZES = [8, 273, 20, 273, 6]
+BABBLE_SIZES    = [8, 273, 20, 273, 6]
+UNMASKED_SIZES  = [2, 273, 20, 273, 6]
+UNMASKED_MASKS  = [MASK, 0x3, MASK, MASK, MASK]
 
 
 @cocotb.test(**watchdog(12_000))
@@ -244,3 +263,21 @@ async def test_stale_babble_then_own_section(dut):
     section for the fifth descriptor, which waits at the head while the
     fourth section completes and then pairs."""
     await stale_babble_run(dut, 73, SMALL_WINDOW, BABBLE_SIZES[:4] + [80, 4], 10, own=4)
+
+
+@cocotb.test(**watchdog(12_000))
+async def test_stale_babble_unmasked_small_window(dut):
+    """WINDOW 16: the second section leaves source 2 out of its mask, and
+    the discard under way when it becomes active goes on to the third stale
+    section's mark. The third stale section has no TLAST. The last section
+    ends while the last stale section is still being discarded."""
+    await stale_babble_run(dut, 74, SMALL_WINDOW, UNMASKED_SIZES, 11, cut=(2,),
+                           masks=UNMASKED_MASKS, held=(0, 2, 3, 4))
+
+
+@cocotb.test(**watchdog(14_000))
+async def test_stale_babble_unmasked_window_512(dut):
+    """WINDOW 512, the same masks and section sizes with 12 stale
+    sections."""
+    await stale_babble_run(dut, 75, 512, UNMASKED_SIZES, 12, cut=(2,),
+                           masks=UNMASKED_MASKS, held=(0, 2, 3, 4), max_cycles=14_000)
