@@ -12,7 +12,6 @@ from test_ru_ul_window import (OUTPUT_SLACK, SMALL_WINDOW, STALE_PRBS, check_gap
                                second_expiry)
 
 STALE_BEATS     = 2 * STALE_PRBS
-BABBLER         = 2
 MASK            = 0x7
 PHASE_MARGIN    = 8
 OWN_PAUSE       = 40
@@ -84,7 +83,7 @@ def check_rate(env, errors, name):
     figure(env.dut._log, f"{name}_longest_gap_inside_section_cycles", worst)
 
 
-def check_discards(env, errors, name, sections, held, marks, second):
+def check_discards(env, errors, name, babbler, sections, held, marks, second):
     """The babbler's port is full and its head is popped once a cycle while
     it discards, so the beats popped by a cycle are those accepted less C.
     At the first beat of each listed section the head must be in the middle
@@ -96,7 +95,7 @@ def check_discards(env, errors, name, sections, held, marks, second):
     port is no longer full, so the head is not measured after that. Returns
     the sections measured and those in which the mark was seen held."""
     depth = env.cfg.src_fifo_depth
-    cycles = [item.cycle for item in env.accepted(BABBLER)]
+    cycles = [item.cycle for item in env.accepted(babbler)]
     beats = env.epoch_beats()
     spans = section_spans(env)
     measured = checked = 0
@@ -130,7 +129,7 @@ def check_discards(env, errors, name, sections, held, marks, second):
         if mark - head + PHASE_MARGIN >= probe - start:
             continue
         held_beats = accepted_by(cycles, probe)
-        stalled = env.stall_cycles(BABBLER, probe - PHASE_MARGIN, probe + 1)
+        stalled = env.stall_cycles(babbler, probe - PHASE_MARGIN, probe + 1)
         figure(env.dut._log, f"{name}_section{number}_babbler_accepted_before_end",
                held_beats)
         if mark + depth > len(cycles):
@@ -163,33 +162,44 @@ def expect_counters(result, errors, expected):
 # =============================================================================
 
 async def stale_babble_run(dut, seed, window, sizes, stale_count, cut=(), own=None,
-                           masks=None, held=range(4), max_cycles=12_000):
-    """Source 2 sends stale_count back-to-back 273-PRB stale sections
-    without a pause, while sources 0 and 1 carry sections of the given
-    sizes, of mask 0x7 unless masks gives others. Each held section waits
-    for its second expiry, which falls in the middle of a stale discard.
-    With own set, source 2 pauses after its stale sections and then sends
-    its own section for that descriptor, which pairs."""
-    env = RuEnv(dut, seed=seed, max_cycles=max_cycles)
+                           masks=None, held=range(4), babbler=2, backpressure=0.0,
+                           max_cycles=12_000):
+    """The babbler sends stale_count back-to-back 273-PRB stale sections
+    without a pause, while the other sources of the masks carry sections of
+    the given sizes, of mask 0x7 unless masks gives others. Each held
+    section waits for its second expiry, which falls in the middle of a
+    stale discard. With own set, the babbler pauses after its stale
+    sections and then sends its own section for that descriptor, which
+    pairs. With backpressure on the output the window counts only while the
+    output has room, which the ports do not show, so the output and
+    counters are checked against the model but not the timing."""
+    env = RuEnv(dut, seed=seed, max_cycles=max_cycles, backpressure=backpressure)
     await env.start()
     if window != env.cfg.window_reset:
         await env.set_window(window)
     second = second_expiry(env, window)
     name = (f"stale_babble_window{window}" + ("_own" if own is not None else "")
-            + ("_unmasked" if masks else ""))
+            + ("_unmasked" if masks and babbler == 2 else "")
+            + (f"_source{babbler}" if babbler != 2 else "")
+            + ("_backpressure" if backpressure else ""))
 
     masks = masks or [MASK] * len(sizes)
     plan = [env.section(prbs, mask) for prbs, mask in zip(sizes, masks)]
     ids = stale_ids(env, plan[0].desc.section_id, len(plan), stale_count)
-    traffic = {source: [beat for section in plan for beat in section.beats[source]]
-               for source in (0, 1)}
-    traffic[BABBLER] = babble(env, ids, cut)
-    masked = [number for number, mask in enumerate(masks) if (mask >> BABBLER) & 1]
+    union = 0
+    for mask in masks:
+        union |= mask
+    carriers = [source for source in range(env.cfg.sources)
+                if (union >> source) & 1 and source != babbler]
+    traffic = {source: [beat for section in plan for beat in section.beats.get(source, [])]
+               for source in carriers}
+    traffic[babbler] = babble(env, ids, cut)
+    masked = [number for number, mask in enumerate(masks) if (mask >> babbler) & 1]
     marks = [number * STALE_BEATS for number in range(stale_count + 1)]
     if own is not None:
-        own_beats = list(plan[own].beats[BABBLER])
+        own_beats = list(plan[own].beats[babbler])
         own_beats[0].gap = OWN_PAUSE
-        traffic[BABBLER] += own_beats
+        traffic[babbler] += own_beats
     await preload(env, traffic)
     for section in plan:
         env.send_desc(section.desc)
@@ -201,36 +211,40 @@ async def stale_babble_run(dut, seed, window, sizes, stale_count, cut=(), own=No
     total = sum(2 * prbs for prbs in sizes)
     if len(env.epoch_beats()) != total:
         errors.append(f"{len(env.epoch_beats())} output beats, expected {total}")
-    check_gaps(env, second, errors, name, held=True)
-    check_rate(env, errors, name)
-    watched = sorted(set(held) | {number for number in range(count) if number not in masked
-                                  and number - 1 in held})
-    measured, checked = check_discards(env, errors, name, watched, set(held), marks, second)
-    if measured < 4:
-        errors.append(f"{name}: the babbler's head measured at the release of only {measured} "
-                      "sections, the test needs 4")
-    if checked < 2:
-        errors.append(f"{name}: only {checked} sections end with the babbler's marked beat "
-                      "waiting at its head, the test needs 2")
+    if not backpressure:
+        check_gaps(env, second, errors, name, held=True)
+        check_rate(env, errors, name)
+        watched = sorted(set(held) | {number for number in range(count)
+                                      if number not in masked and number - 1 in held})
+        measured, checked = check_discards(env, errors, name, babbler, watched, set(held),
+                                           marks, second)
+        if measured < 4:
+            errors.append(f"{name}: the babbler's head measured at the release of only "
+                          f"{measured} sections, the test needs 4")
+        if checked < 2:
+            errors.append(f"{name}: only {checked} sections end with the babbler's marked "
+                          "beat waiting at its head, the test needs 2")
 
     # Model against the intent of the stimulus
     absent = [section.absent for section in result.sections]
     figure(dut._log, f"{name}_absent", absent)
-    intended = [{BABBLER: "late"} if number in masked and number != own else {}
+    intended = [{babbler: "late"} if number in masked and number != own else {}
                 for number in range(count)]
     if absent != intended:
         errors.append(f"model absence {absent}, the test meant {intended}")
     late = len(masked) - (own is not None)
-    expect_counters(result, errors, {"stale[2]": stale_count, "late[2]": late,
-                                     "unmarked[2]": 0, "lost[2]": 0, "short[2]": 0,
-                                     "long[2]": 0, "ul_sections": count})
+    expected = {"stale": stale_count, "late": late, "unmarked": 0, "lost": 0, "short": 0,
+                "long": 0}
+    expected = {f"{counter}[{babbler}]": value for counter, value in expected.items()}
+    expected["ul_sections"] = count
+    expect_counters(result, errors, expected)
     if own is not None:
         section = result.sections[own].number
         contributing = [beat for beat in result.beats if beat.section == section
-                        and any(source == BABBLER for source, _ in beat.inputs)]
+                        and any(source == babbler for source, _ in beat.inputs)]
         if len(contributing) != 2 * sizes[own]:
             errors.append(f"model takes {len(contributing)} beats of section {own} from "
-                          f"source 2, expected {2 * sizes[own]}")
+                          f"source {babbler}, expected {2 * sizes[own]}")
     assert not errors, "\n".join(errors)
 
 
@@ -281,3 +295,21 @@ async def test_stale_babble_unmasked_window_512(dut):
     sections."""
     await stale_babble_run(dut, 75, 512, UNMASKED_SIZES, 12, cut=(2,),
                            masks=UNMASKED_MASKS, held=(0, 2, 3, 4), max_cycles=14_000)
+
+
+@cocotb.test(**watchdog(14_000))
+async def test_stale_babble_source0_four_sources(dut):
+    """WINDOW 512: source 0 babbles with 13 stale sections, the twelfth
+    without TLAST, and sources 1 to 3 carry the five sections, all of mask
+    0xF."""
+    await stale_babble_run(dut, 76, 512, BABBLE_SIZES, 13, cut=(11,), masks=[0xF] * 5,
+                           babbler=0, max_cycles=14_000)
+
+
+@cocotb.test(**watchdog(20_000))
+async def test_stale_babble_backpressure(dut):
+    """WINDOW 16 with TREADY of the output low in 30% of the cycles: the
+    count stops while the output is full and the stale discard does not, and
+    the output and counters still match the model."""
+    await stale_babble_run(dut, 77, SMALL_WINDOW, BABBLE_SIZES, 11, backpressure=0.3,
+                           max_cycles=20_000)
