@@ -74,11 +74,8 @@ Suite                  Testbench
 ---------------
 
 The suite ``ru_medium`` takes its modules from the folders of ``ru_regs``,
-``ru_ul`` and ``ru_dl``, and runs every test of those three suites at the
-medium size. Its own modules check the reset values and UL_BEATS wrapping
-at 16 bits after 66,066 beats. None of them is left out, because none depends on the size
-once its values come from the configuration. The tests that change with
-the size are listed below.
+``ru_ul`` and ``ru_dl``, and runs their tests at the medium size. Its own modules check the reset values and UL_BEATS wrapping
+at 16 bits after 66,066 beats. The tests that change with the size are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -115,6 +112,13 @@ the size are listed below.
        that follows. ``test_enables_after_reset_in_traffic`` checks that
        the descriptor and packet ports hold their transfers for 60 cycles
        until then
+
+The modules ``test_ru_ul_lost_expiry`` and ``test_ru_ul_stale_babble``
+of ``ru_ul`` are not run at the medium size. The first fills every port to
+C beats before its descriptors and places the arrival of a marked beat
+from the refills of 128-beat ports, and one test of the second masks four
+sources. Both time out at the medium size waiting for traffic that the
+smaller ports never take.
 
 The suites ``ru_regs/small`` and ``ru_small`` are not run at the medium
 size, because their tests are the 4-bit counter wraps and the 2-source
