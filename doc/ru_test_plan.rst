@@ -407,7 +407,17 @@ The uplink features are listed below.
      - ``test_ru_ul_window.test_babble_window_512``,
        ``test_ru_ul_window.test_babble_small_window``,
        ``test_ru_ul_window.test_babble_window_max``
-     - ``c_window_expiry``
+     - ``c_window_expiry``, ``c_second_expiry``,
+       ``c_second_expiry_head_beat``, ``c_absent_junk_counted``
+   * - Second expiry while a masked source sends back-to-back 273-PRB
+       stale sections, at WINDOW 16 and 512. The stale discard goes on
+       after the source is made absent, in a section outside its mask and
+       with no section active, and ends at TLAST or at a mark that stays
+       at the head. The source's own later section pairs. Also with
+       source 0 babbling under mask 0xF, and under output backpressure
+     - 4.2 to 4.4, 5, 7.3
+     - ``test_ru_ul_stale_babble`` (seven tests)
+     - ``c_second_expiry_in_stale_discard``
    * - A late source whose stale section drains before the second expiry
        pairs, and one whose marked beat comes after it is absent and its
        own section is discarded without a count
@@ -430,7 +440,7 @@ The uplink features are listed below.
        a count and the unmarked beats after its TLAST with one
      - 4.4, 7.3
      - ``test_ru_ul_window.test_absent_tail_and_junk``
-     - ``c_absent_discards``
+     - ``c_absent_discards``, ``c_absent_own_section``
    * - Reset while a section counts towards its second expiry, with
        WINDOW written in the first cycle after it and the persistence of
        an absent source ended by it
