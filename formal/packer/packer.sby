@@ -21,9 +21,13 @@ cover: mode cover
 cover: depth 24
 
 [engines]
+# The engine passes -l to pdr, an anytime schedule whose time-outs follow the
+# machine's load, so the byte proof took from one to eleven minutes. A second
+# -l turns the schedule off, which makes the run repeatable, and signal
+# correspondence and one rewrite ahead of pdr bring it near one minute.
 prove: abc pdr
 prove_small: abc pdr
-prove_bytes: abc pdr
+prove_bytes: abc scorr; dc2; pdr -l
 bmc: abc bmc3
 cover: smtbmc yices
 
