@@ -9,6 +9,7 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 packer/packer.sby:bmc \
                 packer/packer.sby:cover \
                 ru/ru.sby:unpack_bytes \
+                ru/ru.sby:unpack_window \
                 credit/credit.sby:prove \
                 credit/credit.sby:prove_odd \
                 credit/credit.sby:prove_full \
@@ -31,6 +32,7 @@ FORMAL_TASKS ?= packer/packer.sby:prove \
                 bfw/bfw.sby:table_cover \
                 ru/ru.sby:unpack_credits \
                 ru/ru.sby:unpack_cover \
+                ru/ru.sby:unpack_sections \
                 ru/ru.sby:align_pops \
                 ru/ru.sby:align_order \
                 ru/ru.sby:align_progress \

@@ -5,9 +5,10 @@
 module fhc_ru_unpack_props
   import fhc_ru_pkg::*;
 #(
-    parameter  int unsigned PRB_MAX    = 3,
-    parameter  bit          FULL_BEATS = 1'b0,
-    localparam int unsigned OFFSET_W   = 9
+    parameter  int unsigned PRB_MAX      = 3,
+    parameter  bit          FULL_BEATS   = 1'b0,
+    parameter  bit          BROKEN_BEATS = 1'b0,
+    localparam int unsigned OFFSET_W     = 9
 ) (
     input logic clk,
 
@@ -114,9 +115,13 @@ module fhc_ru_unpack_props
   // ===========================================================================
 
   // A packet starts at byte 0 of a beat, so its section header is bytes 0 to
-  // 5 of its first beat.
+  // 5 of its first beat. A beat with TKEEP not contiguous ends its packet
+  // without its bytes, and the beats behind it up to TLAST carry none.
   logic                take;
   logic                open_q;
+  logic                broken;
+  logic                cut_q;
+  logic                beat_bytes;
   logic [OFFSET_W-1:0] offset_q;
   logic [OFFSET_W-1:0] beat_base;
   logic [OFFSET_W-1:0] offset_next;
@@ -126,8 +131,10 @@ module fhc_ru_unpack_props
 
   assign take         = s_axis_pkt_tvalid && s_axis_pkt_tready;
   assign packet_start = take && !open_q;
+  assign broken       = |(s_axis_pkt_tkeep[PKT_BYTES-1:1] & ~s_axis_pkt_tkeep[PKT_BYTES-2:0]);
+  assign beat_bytes   = !broken && !(open_q && cut_q);
   assign beat_base    = open_q ? offset_q : '0;
-  assign offset_next  = beat_base + OFFSET_W'($countones(s_axis_pkt_tkeep));
+  assign offset_next  = beat_base + (beat_bytes ? OFFSET_W'($countones(s_axis_pkt_tkeep)) : '0);
   assign first_hdr    = header_t'({s_axis_pkt_tdata[7:0], s_axis_pkt_tdata[15:8],
                                    s_axis_pkt_tdata[23:16], s_axis_pkt_tdata[31:24],
                                    s_axis_pkt_tdata[39:32], s_axis_pkt_tdata[47:40]});
@@ -136,9 +143,11 @@ module fhc_ru_unpack_props
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= 1'b0;
+      cut_q  <= 1'b0;
     end else if (take) begin
       open_q   <= !s_axis_pkt_tlast;
       offset_q <= offset_next;
+      cut_q    <= !s_axis_pkt_tlast && (broken || (open_q && cut_q));
     end
   end
 
@@ -146,14 +155,13 @@ module fhc_ru_unpack_props
   // Environment
   // ===========================================================================
 
-  // Packets have a valid section header of at most PRB_MAX PRBs and a
-  // contiguous TKEEP, and with FULL_BEATS set every beat but a packet's last
-  // is full. Records are free, so any record may be undefined and any packet
-  // short or long. Credits come back only for items sent.
+  // Packets have a valid section header of at most PRB_MAX PRBs in a
+  // first beat whose TKEEP is contiguous. Later beats have a contiguous
+  // TKEEP unless BROKEN_BEATS is set, and with FULL_BEATS set every beat
+  // but a packet's last is full or broken. Records are free, so any record
+  // may be undefined and any packet short or long. Credits come back only
+  // for items sent.
   logic [OWED_W-1:0] owed_q;
-  logic              contiguous;
-
-  assign contiguous = (s_axis_pkt_tkeep & (s_axis_pkt_tkeep + 1'b1)) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -165,11 +173,11 @@ module fhc_ru_unpack_props
 
   always_comb begin
     if (s_axis_pkt_tvalid) begin
-      assume (contiguous);
-      assume (!FULL_BEATS || s_axis_pkt_tlast || s_axis_pkt_tkeep == '1);
+      assume (BROKEN_BEATS || !broken);
+      assume (!FULL_BEATS || s_axis_pkt_tlast || s_axis_pkt_tkeep == '1 || !beat_bytes);
     end
     if (s_axis_pkt_tvalid && !open_q) begin
-      assume (s_axis_pkt_tkeep[SECTION_HDR_BYTES-1]);
+      assume (!broken && s_axis_pkt_tkeep[SECTION_HDR_BYTES-1]);
       assume (first_hdr.prb_count != '0 && 32'(first_hdr.prb_count) <= PRB_MAX
               && 32'(first_end) <= FHC_RU_CFG_SMALL.prb_limit);
     end
@@ -202,6 +210,7 @@ module fhc_ru_unpack_props
   logic [OFFSET_W-1:0]  watch_offset_q;
   logic [OFFSET_W-1:0]  watch_len_q;
   logic                 watch_closed_q;
+  logic                 watch_broken_q;
   logic                 watch_has_q;
   logic [         7:0]  watch_value_q;
   header_t              watch_hdr_q;
@@ -303,15 +312,17 @@ module fhc_ru_unpack_props
       watch_has_q     <= 1'b0;
       watch_hit_q     <= 1'b0;
       watch_closed_q  <= 1'b0;
+      watch_broken_q  <= 1'b0;
       watch_filling_q <= 1'b0;
       watch_ahead_q   <= pending_q - PENDING_W'(section_start);
       watch_behind_q  <= pending_q != PENDING_W'(section_start);
     end else if (watch_armed_q && section_start && watch_ahead_q != '0) begin
       watch_ahead_q <= watch_ahead_q - 1'b1;
     end
-    if (watch_beat) begin
+    if (watch_beat && !(open_q && cut_q)) begin
       watch_len_q    <= offset_next;
-      watch_closed_q <= s_axis_pkt_tlast;
+      watch_closed_q <= s_axis_pkt_tlast || broken;
+      watch_broken_q <= broken;
     end
     if (watch_here) begin
       watch_has_q   <= 1'b1;
@@ -365,6 +376,122 @@ module fhc_ru_unpack_props
   assert property (@(posedge clk) !rst_n || !section_start || pending_q != '0);
 
   // ===========================================================================
+  // Assertions: window and cutter state
+  // ===========================================================================
+
+  // Induction aids, each also a concurrent assertion of the unit itself
+  localparam int unsigned RING_BYTES = WINDOW_BYTES + PKT_BYTES;
+  localparam int unsigned PTR_W      = $clog2(RING_BYTES) + 1;
+
+  logic [PTR_W-1:0] used;
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] end_count;
+  logic             ends_empty;
+  logic [      1:0] mode;
+  logic             filling;
+  logic [PRB_W-1:0] section_left;
+
+  assign used         = u_unpack.u_window.used_q;
+  assign write_ptr    = u_unpack.u_window.write_ptr_q;
+  assign read_ptr     = u_unpack.u_window.read_ptr_q;
+  assign end_count    = u_unpack.u_window.end_count;
+  assign ends_empty   = u_unpack.u_window.ends_empty;
+  assign mode         = u_unpack.mode_q;
+  assign filling      = u_unpack.filling_q;
+  assign section_left = u_unpack.section_left_q;
+
+  a_window_count :
+  assert property (@(posedge clk) !rst_n || used == PTR_W'(write_ptr - read_ptr));
+
+  a_window_bound :
+  assert property (@(posedge clk) !rst_n || 32'(used) <= RING_BYTES);
+
+  a_window_end :
+  assert property (@(posedge clk) !rst_n || ends_empty || end_count <= used);
+
+  // Queued packet ends lie in the window, oldest first
+  localparam int unsigned ENDS = 4;
+
+  logic [           2:0]            ends_count;
+  logic [           1:0]            ends_write;
+  logic [           1:0]            ends_read;
+  logic [      ENDS-1:0][PTR_W-1:0] end_offset;
+  logic                             ends_inside;
+  logic                             ends_ordered;
+
+  assign ends_count = u_unpack.u_window.u_ends.count_q;
+  assign ends_write = u_unpack.u_window.u_ends.write_ptr_q;
+  assign ends_read  = u_unpack.u_window.u_ends.read_ptr_q;
+
+  always_comb begin
+    ends_inside  = 1'b1;
+    ends_ordered = 1'b1;
+    for (int k = 0; k < ENDS; k++) begin
+      end_offset[k] = u_unpack.u_window.u_ends.slots_q[2'(ends_read + k)][PTR_W:1] - read_ptr;
+    end
+    for (int k = 0; k < ENDS; k++) begin
+      if (k < 32'(ends_count) && end_offset[k] > used) begin
+        ends_inside = 1'b0;
+      end
+      if (k + 1 < 32'(ends_count) && end_offset[k] > end_offset[k+1]) begin
+        ends_ordered = 1'b0;
+      end
+    end
+  end
+
+  a_ends_count :
+  assert property (@(posedge clk) !rst_n || 32'(ends_count) <= ENDS);
+
+  a_ends_pointers :
+  assert property (@(posedge clk) !rst_n || 2'(ends_write - ends_read) == 2'(ends_count));
+
+  a_ends_inside :
+  assert property (@(posedge clk) !rst_n || ends_inside);
+
+  a_ends_ordered :
+  assert property (@(posedge clk) !rst_n || ends_ordered);
+
+  // Beats in the input buffer carry the byte count and break flag of their
+  // TKEEP
+  localparam int unsigned BEAT_COUNT_W = $clog2(PKT_BYTES + 1);
+
+  function automatic logic beat_sound(input logic [PKT_BYTES+BEAT_COUNT_W+1:0] beat);
+    logic [PKT_BYTES-1:0] keep;
+    keep       = beat[PKT_BYTES+BEAT_COUNT_W+1:BEAT_COUNT_W+2];
+    beat_sound = beat[BEAT_COUNT_W+1:2] == BEAT_COUNT_W'($countones(keep))
+                 && beat[1] == |(keep[PKT_BYTES-1:1] & ~keep[PKT_BYTES-2:0]);
+  endfunction
+
+  logic skid_main;
+  logic skid_spare;
+
+  assign skid_main  = u_unpack.u_window.u_skid.main_valid_q;
+  assign skid_spare = u_unpack.u_window.u_skid.spare_valid_q;
+
+  a_skid_state :
+  assert property (@(posedge clk) !rst_n || !skid_spare || (skid_main && !u_unpack.u_window.u_skid.ready_q));
+
+  a_skid_beats :
+  assert property (@(posedge clk)
+    !rst_n || ((!skid_main || beat_sound(u_unpack.u_window.u_skid.main_data_q[PKT_BYTES+BEAT_COUNT_W+1:0]))
+               && (!skid_spare || beat_sound(u_unpack.u_window.u_skid.spare_data_q[PKT_BYTES+BEAT_COUNT_W+1:0]))));
+
+  // A decision reads the head as it stands, since every move of the head is
+  // followed by a cycle without one
+  a_peek_count :
+  assert property (@(posedge clk) !rst_n || u_unpack.settle_q || u_unpack.peek_count_q == u_unpack.head_count);
+
+  a_peek_closed :
+  assert property (@(posedge clk) !rst_n || u_unpack.settle_q || u_unpack.peek_closed_q == !ends_empty);
+
+  a_cutter_record :
+  assert property (@(posedge clk) !rst_n || mode != 2'd1 || (section_left != '0 && !filling));
+
+  a_cutter_fill :
+  assert property (@(posedge clk) !rst_n || !filling || section_left != '0);
+
+  // ===========================================================================
   // Assertions: credits
   // ===========================================================================
 
@@ -411,6 +538,9 @@ module fhc_ru_unpack_props
   c_fill_short :
   cover property (@(posedge clk) rst_n && watch_item && fill_at_watch && watch_has_q && watch_closed_q
                   && record_valid(watch_value_q, watch_hdr_q.step == '0));
+
+  c_fill_broken :
+  cover property (@(posedge clk) rst_n && watch_item && fill_at_watch && watch_broken_q);
 
   c_section_end :
   cover property (@(posedge clk) rst_n && watch_item && item.last && !item.fill
