@@ -695,3 +695,172 @@ bind fhc_ru_top fhc_ru_sva #(
     .m_axis_ul_tuser     (m_axis_ul_tuser),
     .m_axis_ul_tlast     (m_axis_ul_tlast)
 );
+
+// =============================================================================
+// Unpack window and cutter state
+// =============================================================================
+
+// The induction aids of the unpack proofs, run on every unpack instance
+module fhc_ru_unpack_sva
+  import fhc_ru_pkg::*;
+#(
+    parameter int unsigned PTR_W   = $clog2(WINDOW_BYTES + PKT_BYTES) + 1,
+    parameter int unsigned COUNT_W = $clog2(PKT_BYTES + 1),
+    parameter int unsigned ENDS    = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Byte window
+    input logic [PTR_W-1:0] used,
+    input logic [PTR_W-1:0] write_ptr,
+    input logic [PTR_W-1:0] read_ptr,
+    input logic [PTR_W-1:0] end_count,
+    input logic             ends_empty,
+
+    // Packet ends
+    input logic [$clog2(ENDS+1)-1:0]       ends_count,
+    input logic [  $clog2(ENDS)-1:0]       ends_write,
+    input logic [  $clog2(ENDS)-1:0]       ends_read,
+    input logic [          ENDS-1:0][PTR_W:0] ends_slots,
+
+    // Input buffer, with each beat's TKEEP, count, break flag and TLAST
+    input logic                             skid_main,
+    input logic                             skid_spare,
+    input logic                             skid_ready,
+    input logic [PKT_BYTES+COUNT_W+1:0] skid_main_beat,
+    input logic [PKT_BYTES+COUNT_W+1:0] skid_spare_beat,
+
+    // Cutter
+    input logic             settle,
+    input logic [PTR_W-1:0] peek_count,
+    input logic [PTR_W-1:0] head_count,
+    input logic             peek_closed,
+    input logic [      1:0] mode,
+    input logic             filling,
+    input logic [PRB_W-1:0] section_left
+);
+
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  function automatic logic beat_sound(input logic [PKT_BYTES+COUNT_W+1:0] beat);
+    logic [PKT_BYTES-1:0] keep;
+    keep       = beat[PKT_BYTES+COUNT_W+1:COUNT_W+2];
+    beat_sound = beat[COUNT_W+1:2] == COUNT_W'($countones(keep))
+                 && beat[1] == |(keep[PKT_BYTES-1:1] & ~keep[PKT_BYTES-2:0]);
+  endfunction
+
+  // Queued ends as offsets from the read pointer, oldest first
+  logic [ENDS-1:0][PTR_W-1:0] end_offset;
+  logic                       ends_inside;
+  logic                       ends_ordered;
+
+  always_comb begin
+    ends_inside  = 1'b1;
+    ends_ordered = 1'b1;
+    for (int k = 0; k < ENDS; k++) begin
+      end_offset[k] = PTR_W'(ends_slots[($clog2(ENDS))'(ends_read + k)][PTR_W:1] - read_ptr);
+    end
+    for (int k = 0; k < ENDS; k++) begin
+      if (k < 32'(ends_count) && end_offset[k] > used) begin
+        ends_inside = 1'b0;
+      end
+      if (k + 1 < 32'(ends_count) && end_offset[k] > end_offset[k+1]) begin
+        ends_ordered = 1'b0;
+      end
+    end
+  end
+
+  a_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) used == PTR_W'(write_ptr - read_ptr))
+  else $error("window byte count disagrees with its pointers");
+
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(used) <= WINDOW_BYTES + PKT_BYTES)
+  else $error("window over its ring");
+
+  a_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !ends_empty |-> end_count <= used)
+  else $error("head packet end outside the window");
+
+  a_ends_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(ends_count) <= ENDS)
+  else $error("packet end count over the queue");
+
+  a_ends_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    ($clog2(ENDS))'(ends_write - ends_read) == ($clog2(ENDS))'(ends_count))
+  else $error("packet end pointers disagree with the count");
+
+  a_ends_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ends_inside)
+  else $error("queued packet end outside the window");
+
+  a_ends_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ends_ordered)
+  else $error("queued packet ends out of order");
+
+  a_skid_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    skid_spare |-> skid_main && !skid_ready)
+  else $error("input buffer spare beat without a main beat");
+
+  a_skid_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (!skid_main || beat_sound(skid_main_beat)) && (!skid_spare || beat_sound(skid_spare_beat)))
+  else $error("buffered beat count or break flag disagrees with its TKEEP");
+
+  a_peek_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !settle |-> peek_count == head_count)
+  else $error("decision on a byte count that is not the head's");
+
+  a_peek_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !settle |-> peek_closed == !ends_empty)
+  else $error("decision on a packet end that is not the head's");
+
+  a_cutter_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    mode == 2'd1 |-> section_left != '0 && !filling)
+  else $error("record mode outside an open section");
+
+  a_cutter_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) filling |-> section_left != '0)
+  else $error("zero fill with no PRB left");
+
+endmodule
+
+bind fhc_ru_unpack fhc_ru_unpack_sva u_unpack_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .used           (u_window.used_q),
+    .write_ptr      (u_window.write_ptr_q),
+    .read_ptr       (u_window.read_ptr_q),
+    .end_count      (u_window.end_count),
+    .ends_empty     (u_window.ends_empty),
+    .ends_count     (u_window.u_ends.count_q),
+    .ends_write     (u_window.u_ends.write_ptr_q),
+    .ends_read      (u_window.u_ends.read_ptr_q),
+    .ends_slots     ({u_window.u_ends.slots_q[3], u_window.u_ends.slots_q[2],
+                      u_window.u_ends.slots_q[1], u_window.u_ends.slots_q[0]}),
+    .skid_main      (u_window.u_skid.main_valid_q),
+    .skid_spare     (u_window.u_skid.spare_valid_q),
+    .skid_ready     (u_window.u_skid.ready_q),
+    .skid_main_beat (u_window.u_skid.main_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1:0]),
+    .skid_spare_beat(u_window.u_skid.spare_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1:0]),
+    .settle         (settle_q),
+    .peek_count     (peek_count_q),
+    .head_count     (head_count),
+    .peek_closed    (peek_closed_q),
+    .mode           (mode_q),
+    .filling        (filling_q),
+    .section_left   (section_left_q)
+);
