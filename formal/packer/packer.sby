@@ -22,11 +22,12 @@ cover: depth 24
 
 [engines]
 # The engine passes -l to pdr, an anytime schedule whose time-outs follow the
-# machine's load, so the byte proof took from one to eleven minutes. A second
-# -l turns the schedule off, which makes the run repeatable, and signal
-# correspondence and one rewrite ahead of pdr bring it near one minute.
+# machine's load, so the byte proof took from one to eleven minutes. In the
+# small tasks a second -l turns the schedule off, which makes each run
+# repeatable, and signal correspondence and one rewrite ahead of pdr bring
+# each near one minute.
 prove: abc pdr
-prove_small: abc pdr
+prove_small: abc scorr; dc2; pdr -l
 prove_bytes: abc scorr; dc2; pdr -l
 bmc: abc bmc3
 cover: smtbmc yices
