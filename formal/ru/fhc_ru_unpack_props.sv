@@ -379,7 +379,8 @@ module fhc_ru_unpack_props
   // Assertions: window and cutter state
   // ===========================================================================
 
-  // Induction aids, each also a concurrent assertion of the unit itself
+  // Induction aids, each also a concurrent assertion of the RU top-level
+  // tests
   localparam int unsigned RING_BYTES = WINDOW_BYTES + PKT_BYTES;
   localparam int unsigned PTR_W      = $clog2(RING_BYTES) + 1;
 
