@@ -492,6 +492,125 @@ module fhc_ru_unpack_props
   a_cutter_fill :
   assert property (@(posedge clk) !rst_n || !filling || section_left != '0);
 
+  // Sections owed to the output: packets in the input buffer, in the window
+  // and in the cut and item stages, less the one whose header the cutter
+  // has taken
+  logic       win_open_q;
+  logic       skid_main_last;
+  logic       skid_spare_last;
+  logic       input_open;
+  logic       header_taken;
+  logic [2:0] skid_starts;
+  logic [1:0] first_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_open_q <= 1'b0;
+    end else if (u_unpack.u_window.beat_pop && !u_unpack.u_window.drop_q) begin
+      win_open_q <= !(u_unpack.u_window.beat[0] || u_unpack.u_window.beat[1]);
+    end
+  end
+
+  assign skid_main_last  = u_unpack.u_window.u_skid.main_data_q[0];
+  assign skid_spare_last = u_unpack.u_window.u_skid.spare_data_q[0];
+  assign input_open      = skid_spare ? !skid_spare_last
+                         : skid_main  ? !skid_main_last : (win_open_q || u_unpack.u_window.drop_q);
+  assign header_taken    = mode != 2'd0;
+  assign skid_starts     = 3'(skid_main && !win_open_q && !u_unpack.u_window.drop_q)
+                         + 3'(skid_spare && skid_main_last);
+  assign first_out       = 2'(u_unpack.cut_valid_q && u_unpack.cut_first_q)
+                         + 2'(u_unpack.item_valid_q && u_unpack.item_q.first);
+
+  a_window_open :
+  assert property (@(posedge clk) !rst_n || !(win_open_q && u_unpack.u_window.drop_q));
+
+  a_input_open :
+  assert property (@(posedge clk) !rst_n || open_q == input_open);
+
+  a_section_held :
+  assert property (@(posedge clk) !rst_n || !header_taken || ends_count != '0 || win_open_q);
+
+  a_cutter_tail :
+  assert property (@(posedge clk) !rst_n || mode != 2'd2 || !filling);
+
+  // Every packet in the window whose header the cutter has not taken holds
+  // a valid header and at least its six bytes
+  logic [RING_BYTES-1:0][7:0] ring;
+  logic [     ENDS:0]         start_here;
+  logic [     ENDS:0][PTR_W-1:0] start_offset;
+  logic [     ENDS:0][PTR_W-1:0] stop_offset;
+  logic                       starts_sound;
+  logic                       window_tail;
+
+  assign ring = u_unpack.u_window.ring_q;
+
+  function automatic logic header_at(input logic [RING_BYTES-1:0][7:0] bytes,
+                                     input logic [PTR_W-1:0] at);
+    header_t             header;
+    logic    [PRB_W:0]   range_end;
+    logic    [8*SECTION_HDR_BYTES-1:0] raw;
+    for (int i = 0; i < SECTION_HDR_BYTES; i++) begin
+      raw[8*(SECTION_HDR_BYTES-1-i)+:8] = bytes[(PTR_W-1)'(at + PTR_W'(i))];
+    end
+    header    = header_t'(raw);
+    range_end = (PRB_W + 1)'(header.start_prb) + (PRB_W + 1)'(header.prb_count);
+    header_at = header.prb_count != '0 && 32'(range_end) <= FHC_RU_CFG_SMALL.prb_limit;
+  endfunction
+
+  always_comb begin
+    // slot 0 is the head packet, slot k + 1 the packet behind end k
+    start_here[0]   = mode == 2'd0 && (ends_count != '0 || win_open_q);
+    start_offset[0] = '0;
+    stop_offset[0]  = ends_count != '0 ? end_offset[0] : used;
+    for (int k = 0; k < ENDS; k++) begin
+      start_here[k+1]   = k < 32'(ends_count) && (k + 1 < 32'(ends_count) || win_open_q);
+      start_offset[k+1] = end_offset[k];
+      stop_offset[k+1]  = (k + 1 < ENDS && k + 1 < 32'(ends_count)) ? end_offset[(k+1)%ENDS] : used;
+    end
+    starts_sound = 1'b1;
+    for (int k = 0; k <= ENDS; k++) begin
+      if (start_here[k] && (stop_offset[k] - start_offset[k] < PTR_W'(SECTION_HDR_BYTES)
+                            || !header_at(ring, read_ptr + start_offset[k]))) begin
+        starts_sound = 1'b0;
+      end
+    end
+    window_tail = win_open_q || (ends_count == '0 ? used == '0 : end_offset[2'(ends_count - 1'b1)] == used);
+  end
+
+  // A packet's first beat in the input buffer is whole up to its header,
+  // which is valid
+  function automatic logic first_beat_sound(input logic [PKT_DATA_W+PKT_BYTES+BEAT_COUNT_W+1:0] beat);
+    logic [PKT_BYTES-1:0]              keep;
+    logic [RING_BYTES-1:0][7:0]        bytes;
+    keep  = beat[PKT_BYTES+BEAT_COUNT_W+1:BEAT_COUNT_W+2];
+    bytes = '0;
+    for (int i = 0; i < SECTION_HDR_BYTES; i++) begin
+      bytes[i] = beat[PKT_BYTES+BEAT_COUNT_W+2+8*i+:8];
+    end
+    first_beat_sound = keep[SECTION_HDR_BYTES-1] && !beat[1] && header_at(bytes, '0);
+  endfunction
+
+  a_skid_starts :
+  assert property (@(posedge clk)
+    !rst_n || ((!(skid_main && !win_open_q && !u_unpack.u_window.drop_q)
+                || first_beat_sound(u_unpack.u_window.u_skid.main_data_q))
+               && (!(skid_spare && skid_main_last) || first_beat_sound(u_unpack.u_window.u_skid.spare_data_q))));
+
+  a_starts_sound :
+  assert property (@(posedge clk) !rst_n || starts_sound);
+
+  a_window_tail :
+  assert property (@(posedge clk) !rst_n || window_tail);
+
+  a_peek_header :
+  assert property (@(posedge clk)
+    !rst_n || u_unpack.settle_q || mode != 2'd0 || !u_unpack.peek_has_header_q || u_unpack.peek_header_ok_q);
+
+  a_pending_count :
+  assert property (@(posedge clk)
+    !rst_n || pending_q == PENDING_W'(skid_starts) + PENDING_W'(ends_count) + PENDING_W'(win_open_q)
+                           + PENDING_W'(first_out) - PENDING_W'(header_taken));
+
   // ===========================================================================
   // Assertions: credits
   // ===========================================================================

@@ -7,10 +7,10 @@
 # shipped byte window with sections of at most 3 PRBs, and beats whose TKEEP
 # need not be contiguous after a packet's first. The byte task is a bounded
 # check of 12 cycles from reset on packets whose beats are full up to their
-# last or to one that breaks the packet. The window task proves the state
-# invariants of the window and the cutter by induction over 4 cycles, and
-# the sections task proves a section's first item and its zero fill at any
-# depth.
+# last or to one that breaks the packet. The window task proves by
+# induction over 4 cycles the state invariants of the window and the cutter
+# and that every section leaves after its packet came in. The sections task
+# proves a section's first item and its zero fill at any depth.
 [tasks]
 unpack_bytes unpack
 unpack_credits unpack
@@ -66,8 +66,8 @@ port: read_slang fhc_ru_pkg.sv fhc_skid.sv fhc_ram_1r1w.sv fhc_ru_ul_port.sv fhc
 unpack: prep -top fhc_ru_unpack_props
 align: prep -top fhc_ru_align_props
 port: prep -top fhc_ru_port_props
-unpack_bytes: chformal -assert -remove fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range fhc_ru_unpack_props/a_items_owed fhc_ru_unpack_props/a_credit_count fhc_ru_unpack_props/a_window_* fhc_ru_unpack_props/a_ends_* fhc_ru_unpack_props/a_skid_* fhc_ru_unpack_props/a_peek_* fhc_ru_unpack_props/a_cutter_*
-unpack_window: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_window_* fhc_ru_unpack_props/a_ends_* %u fhc_ru_unpack_props/a_skid_* %u fhc_ru_unpack_props/a_peek_* %u fhc_ru_unpack_props/a_cutter_* %u %d
+unpack_bytes: chformal -assert -remove fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range fhc_ru_unpack_props/a_items_owed fhc_ru_unpack_props/a_credit_count fhc_ru_unpack_props/a_window_* fhc_ru_unpack_props/a_ends_* fhc_ru_unpack_props/a_skid_* fhc_ru_unpack_props/a_peek_* fhc_ru_unpack_props/a_cutter_* fhc_ru_unpack_props/a_starts_sound fhc_ru_unpack_props/a_input_open fhc_ru_unpack_props/a_section_held fhc_ru_unpack_props/a_pending_count fhc_ru_unpack_props/a_pending fhc_ru_unpack_props/a_fill_rest fhc_ru_unpack_props/a_section_first
+unpack_window: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_window_* fhc_ru_unpack_props/a_ends_* %u fhc_ru_unpack_props/a_skid_* %u fhc_ru_unpack_props/a_peek_* %u fhc_ru_unpack_props/a_cutter_* %u fhc_ru_unpack_props/a_starts_sound %u fhc_ru_unpack_props/a_input_open %u fhc_ru_unpack_props/a_section_held %u fhc_ru_unpack_props/a_pending_count %u fhc_ru_unpack_props/a_pending %u %d
 unpack_sections: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_fill_rest fhc_ru_unpack_props/a_section_first %u %d
 unpack_credits: chformal -assert -remove fhc_ru_unpack_props/* fhc_ru_unpack_props/a_emit_credit fhc_ru_unpack_props/a_credit_range %u fhc_ru_unpack_props/a_items_owed %u fhc_ru_unpack_props/a_credit_count %u %d
 align_pops: chformal -assert -remove fhc_ru_align_props/a_watch_* fhc_ru_align_props/a_mark_opens fhc_ru_align_props/a_end_pending fhc_ru_align_props/a_pending_range fhc_ru_align_props/a_progress fhc_ru_align_props/a_window_expiry
