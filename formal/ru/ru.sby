@@ -4,13 +4,14 @@
 
 # The aligner tasks run two sources with 8-beat FIFOs, a descriptor queue of
 # 2, a PRB limit of 2 and a window of 4 cycles. The unpack tasks run the
-# shipped byte window with sections of at most 3 PRBs, and beats whose TKEEP
-# need not be contiguous after a packet's first. The byte task is a bounded
-# check of 12 cycles from reset on packets whose beats are full up to their
-# last or to one that breaks the packet. The window task proves by
-# induction over 4 cycles the state invariants of the window and the cutter
-# and that every section leaves after its packet came in. The sections task
-# proves a section's first item and its zero fill at any depth.
+# shipped byte window with sections of at most 3 PRBs. All but the credit
+# task take beats whose TKEEP need not be contiguous after a packet's first.
+# The byte task is a bounded check of 12 cycles from reset on packets whose
+# beats are full up to their last or to one that breaks the packet. The
+# window task proves by induction over 4 cycles the state invariants of the
+# window and the cutter and that every section leaves after its packet came
+# in. The sections task proves a section's first item and its zero fill at
+# any depth.
 [tasks]
 unpack_bytes unpack
 unpack_credits unpack
