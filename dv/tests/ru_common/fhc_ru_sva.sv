@@ -704,12 +704,33 @@ bind fhc_ru_top fhc_ru_sva #(
 module fhc_ru_unpack_sva
   import fhc_ru_pkg::*;
 #(
-    parameter int unsigned PTR_W   = $clog2(WINDOW_BYTES + PKT_BYTES) + 1,
-    parameter int unsigned COUNT_W = $clog2(PKT_BYTES + 1),
-    parameter int unsigned ENDS    = 4
+    parameter int unsigned PRB_LIMIT  = 273,
+    parameter int unsigned RING_BYTES = WINDOW_BYTES + PKT_BYTES,
+    parameter int unsigned PTR_W      = $clog2(RING_BYTES) + 1,
+    parameter int unsigned COUNT_W    = $clog2(PKT_BYTES + 1),
+    parameter int unsigned ENDS       = 4,
+    parameter int unsigned BEAT_W     = PKT_BYTES + COUNT_W + 2 + 8 * SECTION_HDR_BYTES
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Packets and items
+    input logic                  s_axis_pkt_tvalid,
+    input logic                  s_axis_pkt_tready,
+    input logic [PKT_DATA_W-1:0] s_axis_pkt_tdata,
+    input logic [ PKT_BYTES-1:0] s_axis_pkt_tkeep,
+    input logic                  s_axis_pkt_tlast,
+    input logic                  item_valid,
+    input logic                  item_first,
+    input logic                  cut_valid,
+    input logic                  cut_first,
+
+    // Window input and ring
+    input logic                              beat_pop,
+    input logic                              beat_last,
+    input logic                              beat_broken,
+    input logic                              drop,
+    input logic [RING_BYTES-1:0][7:0]        ring,
 
     // Byte window
     input logic [PTR_W-1:0] used,
@@ -724,18 +745,21 @@ module fhc_ru_unpack_sva
     input logic [  $clog2(ENDS)-1:0]       ends_read,
     input logic [          ENDS-1:0][PTR_W:0] ends_slots,
 
-    // Input buffer, with each beat's TKEEP, count, break flag and TLAST
+    // Input buffer, with each beat's first header bytes, TKEEP, count, break
+    // flag and TLAST
     input logic                             skid_main,
     input logic                             skid_spare,
     input logic                             skid_ready,
-    input logic [PKT_BYTES+COUNT_W+1:0] skid_main_beat,
-    input logic [PKT_BYTES+COUNT_W+1:0] skid_spare_beat,
+    input logic [BEAT_W-1:0] skid_main_beat,
+    input logic [BEAT_W-1:0] skid_spare_beat,
 
     // Cutter
     input logic             settle,
     input logic [PTR_W-1:0] peek_count,
     input logic [PTR_W-1:0] head_count,
     input logic             peek_closed,
+    input logic             peek_has_header,
+    input logic             peek_header_ok,
     input logic [      1:0] mode,
     input logic             filling,
     input logic [PRB_W-1:0] section_left
@@ -751,7 +775,7 @@ module fhc_ru_unpack_sva
     end
   end
 
-  function automatic logic beat_sound(input logic [PKT_BYTES+COUNT_W+1:0] beat);
+  function automatic logic beat_sound(input logic [BEAT_W-1:0] beat);
     logic [PKT_BYTES-1:0] keep;
     keep       = beat[PKT_BYTES+COUNT_W+1:COUNT_W+2];
     beat_sound = beat[COUNT_W+1:2] == COUNT_W'($countones(keep))
@@ -836,11 +860,167 @@ module fhc_ru_unpack_sva
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) filling |-> section_left != '0)
   else $error("zero fill with no PRB left");
 
+  a_cutter_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) mode == 2'd2 |-> !filling)
+  else $error("zero fill while the cutter waits for a packet's end");
+
+  // Packets open at the port and in the window, and sections owed
+  logic       port_open_q;
+  logic       win_open_q;
+  logic       clean_q;
+  logic [5:0] pending_q;
+  logic       take;
+  logic       main_last;
+  logic       spare_last;
+  logic       input_open;
+  logic       header_taken;
+  logic [5:0] owed;
+
+  function automatic logic header_ok(input logic [8*SECTION_HDR_BYTES-1:0] raw);
+    logic [PRB_W-1:0] start_prb;
+    logic [PRB_W-1:0] prb_count;
+    start_prb = raw[8*SECTION_HDR_BYTES-STREAM_W-1-:PRB_W];
+    prb_count = raw[8*SECTION_HDR_BYTES-STREAM_W-PRB_W-1-:PRB_W];
+    header_ok = prb_count != '0 && 32'(start_prb) + 32'(prb_count) <= PRB_LIMIT;
+  endfunction
+
+  // Header bytes in wire order, first byte most significant
+  function automatic logic [8*SECTION_HDR_BYTES-1:0] header_bytes(
+      input logic [8*SECTION_HDR_BYTES-1:0] lanes);
+    for (int i = 0; i < SECTION_HDR_BYTES; i++) begin
+      header_bytes[8*(SECTION_HDR_BYTES-1-i)+:8] = lanes[8*i+:8];
+    end
+  endfunction
+
+  function automatic logic first_beat_sound(input logic [BEAT_W-1:0] beat);
+    logic [PKT_BYTES-1:0] keep;
+    keep = beat[PKT_BYTES+COUNT_W+1:COUNT_W+2];
+    first_beat_sound = keep[SECTION_HDR_BYTES-1] && !beat[1]
+                       && header_ok(header_bytes(beat[BEAT_W-1-:8*SECTION_HDR_BYTES]));
+  endfunction
+
+  assign take         = s_axis_pkt_tvalid && s_axis_pkt_tready;
+  assign main_last    = skid_main_beat[0];
+  assign spare_last   = skid_spare_beat[0];
+  assign input_open   = skid_spare ? !spare_last : skid_main ? !main_last : (win_open_q || drop);
+  assign header_taken = mode != 2'd0;
+  assign owed         = 6'(skid_main && !win_open_q && !drop) + 6'(skid_spare && main_last)
+                      + 6'(ends_count) + 6'(win_open_q) + 6'(cut_valid && cut_first)
+                      + 6'(item_valid && item_first) - 6'(header_taken);
+
+  // The checks below hold only while every packet since reset has begun
+  // with a whole, valid section header, as in the proof
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q <= 1'b0;
+      win_open_q  <= 1'b0;
+      clean_q     <= 1'b1;
+      pending_q   <= '0;
+    end else begin
+      if (take) begin
+        port_open_q <= !s_axis_pkt_tlast;
+      end
+      if (beat_pop && !drop) begin
+        win_open_q <= !(beat_last || beat_broken);
+      end
+      if (take && !port_open_q
+          && !(s_axis_pkt_tkeep[SECTION_HDR_BYTES-1]
+               && (s_axis_pkt_tkeep & (s_axis_pkt_tkeep + 1'b1)) == '0
+               && header_ok(header_bytes(s_axis_pkt_tdata[8*SECTION_HDR_BYTES-1:0])))) begin
+        clean_q <= 1'b0;
+      end
+      pending_q <= pending_q + 6'(take && !port_open_q) - 6'(item_valid && item_first);
+    end
+  end
+
+  // Packets in the window whose header is not yet taken
+  logic [ENDS:0]             start_here;
+  logic [ENDS:0][PTR_W-1:0] start_offset;
+  logic [ENDS:0][PTR_W-1:0] stop_offset;
+  logic                      starts_sound;
+  logic                      window_tail;
+  logic [8*SECTION_HDR_BYTES-1:0] raw;
+
+  always_comb begin
+    start_here[0]   = mode == 2'd0 && (ends_count != '0 || win_open_q);
+    start_offset[0] = '0;
+    stop_offset[0]  = ends_count != '0 ? end_offset[0] : used;
+    for (int k = 0; k < ENDS; k++) begin
+      start_here[k+1]   = k < 32'(ends_count) && (k + 1 < 32'(ends_count) || win_open_q);
+      start_offset[k+1] = end_offset[k];
+      stop_offset[k+1]  = (k + 1 < ENDS && k + 1 < 32'(ends_count)) ? end_offset[(k+1)%ENDS] : used;
+    end
+    starts_sound = 1'b1;
+    for (int k = 0; k <= ENDS; k++) begin
+      for (int i = 0; i < SECTION_HDR_BYTES; i++) begin
+        raw[8*(SECTION_HDR_BYTES-1-i)+:8] = ring[(PTR_W-1)'(read_ptr + start_offset[k] + PTR_W'(i))];
+      end
+      if (start_here[k] && (PTR_W'(stop_offset[k] - start_offset[k]) < PTR_W'(SECTION_HDR_BYTES)
+                            || !header_ok(raw))) begin
+        starts_sound = 1'b0;
+      end
+    end
+    window_tail = win_open_q
+                  || (ends_count == '0 ? used == '0 : end_offset[($clog2(ENDS))'(ends_count - 1'b1)] == used);
+  end
+
+  a_window_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(win_open_q && drop))
+  else $error("window packet open while its rest is dropped");
+
+  a_window_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) window_tail)
+  else $error("window bytes behind the last packet end with no packet open");
+
+  a_input_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) port_open_q == input_open)
+  else $error("input buffer disagrees with the packet port on an open packet");
+
+  a_section_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    header_taken |-> ends_count != '0 || win_open_q)
+  else $error("cutter inside a section whose packet left the window");
+
+  a_skid_starts :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on || !clean_q)
+    (!(skid_main && !win_open_q && !drop) || first_beat_sound(skid_main_beat))
+    && (!(skid_spare && main_last) || first_beat_sound(skid_spare_beat)))
+  else $error("buffered first beat without a whole, valid header");
+
+  a_starts_sound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on || !clean_q) starts_sound)
+  else $error("packet in the window without a whole, valid header");
+
+  a_peek_header :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on || !clean_q)
+    !settle && mode == 2'd0 && peek_has_header |-> peek_header_ok)
+  else $error("decision on a header that is not valid");
+
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on || !clean_q) pending_q == owed)
+  else $error("sections owed disagree with the packets in the unit");
+
 endmodule
 
-bind fhc_ru_unpack fhc_ru_unpack_sva u_unpack_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
+bind fhc_ru_unpack fhc_ru_unpack_sva #(
+    .PRB_LIMIT(CFG.prb_limit)
+) u_unpack_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_pkt_tvalid(s_axis_pkt_tvalid),
+    .s_axis_pkt_tready(s_axis_pkt_tready),
+    .s_axis_pkt_tdata (s_axis_pkt_tdata),
+    .s_axis_pkt_tkeep (s_axis_pkt_tkeep),
+    .s_axis_pkt_tlast (s_axis_pkt_tlast),
+    .item_valid       (item_valid_q),
+    .item_first       (item_q.first),
+    .cut_valid        (cut_valid_q),
+    .cut_first        (cut_first_q),
+    .beat_pop         (u_window.beat_pop),
+    .beat_last        (u_window.beat[0]),
+    .beat_broken      (u_window.beat[1]),
+    .drop             (u_window.drop_q),
+    .ring             (u_window.ring_q),
     .used           (u_window.used_q),
     .write_ptr      (u_window.write_ptr_q),
     .read_ptr       (u_window.read_ptr_q),
@@ -854,12 +1034,14 @@ bind fhc_ru_unpack fhc_ru_unpack_sva u_unpack_sva (
     .skid_main      (u_window.u_skid.main_valid_q),
     .skid_spare     (u_window.u_skid.spare_valid_q),
     .skid_ready     (u_window.u_skid.ready_q),
-    .skid_main_beat (u_window.u_skid.main_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1:0]),
-    .skid_spare_beat(u_window.u_skid.spare_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1:0]),
+    .skid_main_beat (u_window.u_skid.main_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1+8*SECTION_HDR_BYTES:0]),
+    .skid_spare_beat(u_window.u_skid.spare_data_q[PKT_BYTES+$clog2(PKT_BYTES+1)+1+8*SECTION_HDR_BYTES:0]),
     .settle         (settle_q),
     .peek_count     (peek_count_q),
     .head_count     (head_count),
     .peek_closed    (peek_closed_q),
+    .peek_has_header(peek_has_header_q),
+    .peek_header_ok (peek_header_ok_q),
     .mode           (mode_q),
     .filling        (filling_q),
     .section_left   (section_left_q)
