@@ -32,8 +32,20 @@ for entry in "$@"; do
     *)     bound="depth ${depth:-20}" ;;
   esac
 
+  # A task whose selection leaves no assertion (or no cover point in cover
+  # mode) proves nothing, so it fails as EMPTY.
+  table=$(cd "$dir" && sby --prefix "$prefix" "$job.sby" "$task" --statusfmt csv --latest 2>/dev/null)
+  case $mode in
+    cover) kind=COVER ;;
+    *)     kind=ASSERT ;;
+  esac
+  checks=$(printf '%s\n' "$table" | awk -F, -v kind="$kind" 'NR > 1 && $7 == kind' | wc -l)
+  if [ "${status:-ERROR}" = PASS ] && [ "$checks" -eq 0 ]; then
+    status=EMPTY
+  fi
+
   {
-    (cd "$dir" && sby --prefix "$prefix" "$job.sby" "$task" --statusfmt csv --latest 2>/dev/null) |
+    printf '%s\n' "$table" |
       awk -F, -v task="$job:$task" -v bound="$bound" \
         'NR > 1 { sub(/^[^.]*\./, "", $5); printf "%-24s %-22s %-8s %s\n", task, $5, $8, bound }'
     printf "%-24s %-22s %-8s %s\n" "$job:$task" "(task)" "${status:-ERROR}" "$bound"
