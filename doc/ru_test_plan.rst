@@ -568,7 +568,10 @@ The unit suites check the two units whose rules have the most cases with
 models of their own, cycle by cycle. ``ru_unit/unpack`` drives
 ``fhc_ru_unpack`` with random sections, every packet error, enables and
 credits held back, and checks every item and the event counts against its
-own model (``test_ru_unpack``, 10 tests). Its ``test_window_capacity``
+own model (``test_ru_unpack``, 10 tests). ``test_ru_unpack_quick`` runs
+72 random packets in three phases and one packet of every error kind
+with a phase limit of 4,000 cycles, so a fault that stops the unit fails
+in seconds. Its ``test_window_capacity``
 holds every credit and checks that the port takes beats until more than 96
 uncut bytes wait in the window and two beats in the input buffer.
 ``ru_unit/align`` drives the source ports
@@ -577,8 +580,9 @@ enable and reset cases, in the shipped and the small configuration
 (``test_ru_ul_align`` and ``test_ru_ul_align_small``, 24 tests each). In
 every cycle the testbench checks that the TREADY of each source is high
 exactly while its port holds fewer than C beats. The cycle after a reset
-release is checked apart by ``test_ready_at_release``, which expects the
-TREADY of every empty port high in that cycle. ``test_skew`` takes C from
+release may still have TREADY low (Section 6), and
+``test_ready_at_release`` expects the TREADY of every empty port high from
+the first clock edge after the release. ``test_skew`` takes C from
 the configuration and offers a skew of C - 5 beats, which must cause no
 backpressure, and one of C - 4 beats, which must hold every leading source
 and never the lagging one. ``test_random_faults`` closes each phase only
