@@ -722,7 +722,10 @@ The cases found while the RU block was hardened are listed below.
      - Low
      - Sections 4.2 and 4.6 state a lead of up to C - 5 beats without
        backpressure.
-     - ``ru_ul/test_ru_ul_capacity.py``: the skew tests at the boundary
+     - ``ru_ul/test_ru_ul_capacity.py``:
+       ``test_skew_depth_less_head_latency``, ``test_skew_depth_less_four``,
+       ``test_skew_depth_less_one``, ``test_skew_depth_plus_one`` (also at
+       the medium size); ``ru_unit/align``: ``test_skew`` at both sizes
    * - RD-4
      - The specification did not say what the packet port does with the
        rest of a packet whose start it did not see, after a reset of the
@@ -754,4 +757,19 @@ The cases found while the RU block was hardened are listed below.
      - A medium size (FHC_RU_CFG_MEDIUM) with a wrapper top of the same
        ports is linted and elaborated with the blocks and run with the
        RU suites that do not depend on the size.
-     - ``ru_medium`` suites; ``make lint``, ``make elab``
+     - ``ru_medium`` (70 tests of the register, uplink and downlink
+       suites); ``make lint``, ``make elab``
+   * - RD-7
+     - A proof task whose selection left no assertion ended in PASS.
+     - Low
+     - The proof runner fails a task that checks no assertion, or no cover
+       point in cover mode, as EMPTY.
+     - ``make formal``
+   * - RD-8
+     - The mutants of the byte window (M105) and of the unpack unit's reset
+       (M107) were killed only when every unit test ran to its limit of
+       200,000 cycles, about 340 s each in a CI run.
+     - Low
+     - A short unit test with a phase limit of 4,000 cycles kills both in
+       about a second.
+     - ``ru_unit/unpack/test_ru_unpack_quick.py``; ``make mutants``
