@@ -16,8 +16,10 @@ budget is sent. Configuration and statistics are reached over APB4.
 
 The block has one clock, ``clk``, and one reset, ``rst_n``. The reset is
 asserted asynchronously and must be released synchronously to ``clk`` by
-the integrator. It is the ARESETn of all four interfaces. The engine accepts
-one PRB every two cycles, which is one sample beat every cycle.
+the integrator. It is the ARESETn of all four interfaces. A reset of the
+block alone, while a master or slave on its ports keeps running, must be
+asserted synchronously to ``clk`` as well. The engine accepts one PRB every
+two cycles, which is one sample beat every cycle.
 
 2 Ports
 =======
@@ -149,10 +151,11 @@ apb_pslverr      out    1      Error on unmapped addresses
 
 Writes complete with zero wait states. Reads below 0x100 complete with zero
 wait states and reads of the statistics counters (0x100 and above) with one.
-A master must wait for PREADY in every case. A write updates only the bytes
-whose PSTRB bit is set. An access to an unmapped address completes with
-PSLVERR set, returns zero on a read and changes nothing. A write to a
-read-only register is ignored without an error.
+Reads of unmapped addresses complete with zero wait states. A master must
+wait for PREADY in every case. A write updates only the bytes whose PSTRB
+bit is set. An access to an unmapped address completes with PSLVERR set,
+returns zero on a read and changes nothing. A write to a read-only register
+is ignored without an error.
 
 3 Candidates and encoding rules
 ===============================
@@ -292,7 +295,8 @@ Bits     Field        Description
 =======  ===========  ================================================
 
 The sequence number of each stream starts at 0 after reset and increases by
-one, modulo 1024, for every valid section of that stream.
+one, modulo 1024, for every valid section of that stream. Packets leave in
+the order in which their sections started, across all streams.
 
 4.2 PRB record
 --------------
@@ -340,8 +344,9 @@ of backpressure.
 Bytes that do not fill a beat wait in the packer. When the oldest PRB header
 byte among them has waited the flush timeout (CTRL.FLUSH_TIMEOUT cycles,
 reset value 8), the waiting bytes are sent as a partial beat. A value of 0
-disables the flush. The flush only changes how a packet is cut into beats,
-never its bytes.
+disables the flush. A new value applies from the cycle after the write's
+access phase, and beats already cut leave as they were cut. The flush only
+changes how a packet is cut into beats, never its bytes.
 
 5.4 Sections
 ------------
@@ -357,7 +362,9 @@ buffer, one cycle after the beat is accepted at the earliest. A STREAM_CFG
 write that completes before the cycle in which the marked beat is accepted
 applies to its section. A write that completes in that cycle, or while the
 beat waits in the input buffer (Section 5.4 below), may or may not apply to
-it: the order is free. Every PRB of a section uses one budget.
+it: the order is free. A beat that does not wait is paired in the cycle after
+its acceptance, and a write that completes in that cycle or later does not
+apply to it. Every PRB of a section uses one budget.
 
 When CTRL.ENABLE is clear, no new section starts: a marked beat waits until
 the enable is set again. A section in progress completes. Beats that are not
@@ -547,9 +554,9 @@ status bit is set from the same cycle as its error counter.
 =====================  ======================================================
 Counter                First cycle that includes the event
 =====================  ======================================================
-Statistics counter     T + 3, where T is the cycle in which the PRB's check
-                       result is on ``check_res`` with ``check_res_valid``
-                       high (Section 8)
+Statistics counter     A + 21, where A is the cycle in which the ingress
+                       acts on the PRB's beat B, or produces it when beat B
+                       is zero-filled
 Error counter          A + 2, where A is the cycle in which the ingress acts
                        on the beat or descriptor that causes the error
 =====================  ======================================================
@@ -562,6 +569,18 @@ outside a section, or a beat whose section's descriptor is already queued
 while the egress FIFO has room for the PRB's reservation. An error
 counter then includes the event from the third cycle after the transfer.
 
+The ingress acts on a PRB's beat B in the cycle after its transfer when no
+earlier beat waits in the input buffer. A statistics counter then includes
+the PRB from the 22nd cycle after that transfer.
+
+The ingress produces the zero beats of a fill one a cycle, from the cycle
+after it acts on the beat that ended the section (the beat with TLAST or
+the next marked beat). The first beat of each PRB waits, as a sample beat
+does, until the egress FIFO has room for the PRB's reservation. When no beat
+of the fill waits, a zero-filled beat B is produced n cycles after the
+ingress acts on the beat that ended the section, where n is the number of
+zero beats up to and including it.
+
 8 Observation points for verification
 =====================================
 
@@ -572,5 +591,8 @@ compressed candidate in mask order. Bits 6:1 do not depend on the mask, and
 bit 0 is 0 whenever mask bit 0 is clear (Section 3.4);
 ``sig_energy`` is S and ``err_energy`` holds E for BFP 8, mu-law 8, BFP 9,
 mu-law 10, BFP 12 and BFP 14, in that order. Results appear in PRB order.
+The result of a PRB is on ``check_res`` in cycle A + 18, with A as in
+Section 7.3, which is three cycles before its statistics counter includes
+it.
 A testbench may read these nets to compare the inline decompressor with a
 model; they are not ports.
