@@ -48,7 +48,9 @@ Unit                        Function
 
 The block runs on one clock, ``clk``, at 368.64 MHz. Its one reset,
 ``rst_n``, is asserted asynchronously and released synchronously by the
-integrator, and is also the ARESETn of every AXI4-Stream port.
+integrator, and is also the ARESETn of every AXI4-Stream port. A reset of
+the block alone, while a master or slave on its ports keeps running, must be
+asserted synchronously to ``clk`` as well.
 
 2 Ports
 =======
@@ -354,7 +356,9 @@ is in progress, that is, between the last step of one PRB and the first
 step of the next, or any cycle in which no PRB is waiting. Both passes of
 every PRB therefore read the same weights. Which PRB is the first to use a
 written beam is free. Every PRB that issues its first step after the write
-uses it.
+uses it. A PRB uses every transfer whose last beat was accepted before the
+cycle in which the PRB's last sample beat was accepted (for a zero-filled
+PRB, the beat that ended its section).
 
 6.3 Clearing the table
 ----------------------
@@ -530,12 +534,13 @@ CONFIG       31:16  BEAMS             256    Beam count
 ===========  =====  ================  =====  ==================================
 
 The irq output is high while any STATUS bit from 8 to 17 and its IRQ_ENABLE
-bit are both set. A sticky bit reads 1, and irq is high if the bit is
-enabled, no later than the fourth cycle after the port transfer that
-completes its event (for example the last beat of a discarded weight
-transfer, or the output beat that saturates). DROPPED and UNLOADED have no
-such bound, because their events happen inside the block (a descriptor
-reaching the head of the queue, a PRB's first step).
+bit are both set. A write 1 to clear takes effect in the second cycle after
+its access phase, and irq follows in the same cycle. A sticky bit reads 1,
+and irq is high if the bit is enabled, no later than the fourth cycle after
+the port transfer that completes its event (for example the last beat of a
+discarded weight transfer, or the output beat that saturates). DROPPED and
+UNLOADED have no such bound, because their events happen inside the block
+(a descriptor reaching the head of the queue, a PRB's first step).
 
 The events of the sample port are completed by the sample beats listed
 below.
