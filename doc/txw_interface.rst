@@ -43,10 +43,11 @@ tai_seconds    in     32     TAI seconds of the latest PPS edge, low bits
 irq            out    1      Interrupt, active high level
 =============  =====  =====  ===============================================
 
-``tai_seconds`` is sampled once for each PPS edge, in the cycle in which the
-edge is detected (Section 4.1). The integrator must hold it stable from 4
-cycles before the PPS rising edge to 8 cycles after it. Only the low 10 bits
-are used.
+``pps`` must stay high for at least two ``clk`` cycles, and low for at least
+two before each rising edge. ``tai_seconds`` is sampled once for each PPS
+edge, in the cycle in which the edge is detected (Section 4.1). The
+integrator must hold it stable from 4 cycles before the PPS rising edge to 8
+cycles after it. Only the low 10 bits are used.
 
 2.2 Request stream
 ------------------
@@ -241,7 +242,9 @@ and the linear time is N x F.
 
 A PPS edge detected while an earlier one is still counting down its
 PPS_DELAY restarts the countdown, and only the later edge aligns. PPS_DELAY
-must therefore be below one second less PPS_LATENCY.
+must therefore be below one second less PPS_LATENCY. A later edge restarts
+the countdown when its clock edge E + ``sync_stages`` is at or before the
+clock edge that starts the earlier edge's alignment cycle.
 
 The guarded cycles of edge E run from 4 cycles before edge E to the
 alignment cycle of E, placed with the PPS_DELAY in force before the write. A
@@ -370,7 +373,9 @@ The rules of presentation are:
    effect cycle of a write that clears CTRL.ENABLE until ENABLE is set
    again. A request chosen in the cycle before may be presented in a flush
    cycle or in the effect cycle of a write that clears ENABLE, and then
-   completes (Sections 5.4 and 5.5).
+   completes (Sections 5.4 and 5.5). This holds also when a time jump in
+   that cycle puts its open time ahead, and its late flag then follows the
+   time before or after the jump.
 2. On time. A request that is presented in a cycle in which its close time
    has not passed is presented with TUSER 0 and counted in RELEASED when it
    is taken.
