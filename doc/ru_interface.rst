@@ -42,7 +42,9 @@ Unit                        Function
 
 The block runs on one clock, ``clk``, at 368.64 MHz. Its one reset,
 ``rst_n``, is asserted asynchronously and released synchronously by the
-integrator, and is also the ARESETn of every AXI4-Stream port.
+integrator, and is also the ARESETn of every AXI4-Stream port. A reset of
+the block alone, while a master or slave on its ports keeps running, must be
+asserted synchronously to ``clk`` as well.
 
 2 Ports
 =======
