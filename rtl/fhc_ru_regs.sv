@@ -319,6 +319,8 @@ module fhc_ru_regs
   logic                       irq_q;
   logic                       dl_idle_q;
   logic                       ul_idle_q;
+  logic                       dl_idle_status_q;
+  logic                       ul_idle_status_q;
 
   // Any source
   always_comb begin
@@ -354,24 +356,30 @@ module fhc_ru_regs
   assign sticky_clear = write_status ? write_ones[STATUS_STICKY_LSB+:STICKY_W] : '0;
   assign sticky_d     = (sticky_q & ~sticky_clear) | sticky_event;
 
-  // The idle bits are delayed as the events are, so a STATUS read that shows
-  // a path idle also shows the sticky bits of its last events.
+  // A unit can raise its last event in the cycle after it drops busy, and
+  // the event takes two more edges to reach the sticky bits and counters.
+  // The idle bits therefore rise two cycles after their path goes idle, but
+  // fall one cycle after it goes busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sticky_q     <= '0;
-      irq_enable_q <= '0;
-      irq_q        <= 1'b0;
-      dl_idle_q    <= 1'b1;
-      ul_idle_q    <= 1'b1;
+      sticky_q         <= '0;
+      irq_enable_q     <= '0;
+      irq_q            <= 1'b0;
+      dl_idle_q        <= 1'b1;
+      ul_idle_q        <= 1'b1;
+      dl_idle_status_q <= 1'b1;
+      ul_idle_status_q <= 1'b1;
     end else begin
       sticky_q <= sticky_d;
       if (write_irq_enable) begin
         irq_enable_q <= (irq_enable_q & ~write_mask[STATUS_STICKY_LSB+:STICKY_W])
                       | write_ones[STATUS_STICKY_LSB+:STICKY_W];
       end
-      irq_q     <= |(sticky_q & irq_enable_q);
-      dl_idle_q <= dl_idle;
-      ul_idle_q <= ul_idle;
+      irq_q            <= |(sticky_q & irq_enable_q);
+      dl_idle_q        <= dl_idle;
+      ul_idle_q        <= ul_idle;
+      dl_idle_status_q <= dl_idle_q & dl_idle;
+      ul_idle_status_q <= ul_idle_q & ul_idle;
     end
   end
 
@@ -413,8 +421,8 @@ module fhc_ru_regs
         global_read[CTRL_WINDOW_LSB+:WINDOW_W] = window_q;
       end
       WORD_STATUS: begin
-        global_read[STATUS_DL_IDLE_BIT]          = dl_idle_q;
-        global_read[STATUS_UL_IDLE_BIT]          = ul_idle_q;
+        global_read[STATUS_DL_IDLE_BIT]          = dl_idle_status_q;
+        global_read[STATUS_UL_IDLE_BIT]          = ul_idle_status_q;
         global_read[STATUS_STICKY_LSB+:STICKY_W] = sticky_q;
       end
       WORD_IRQ_ENABLE: global_read[STATUS_STICKY_LSB+:STICKY_W] = irq_enable_q;
@@ -580,6 +588,27 @@ module fhc_ru_regs
   a_reserved_status_bit :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !sticky_q[7])
   else $error("STATUS bit 15 set");
+
+  // Idle bits behind the events
+  a_dl_idle_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    dl_idle_status_q |-> count_event_q[COUNT_UL_SECTIONS-1:0] == '0)
+  else $error("DL_IDLE set with a downlink event not yet counted");
+
+  a_ul_idle_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    ul_idle_status_q |-> count_event_q[COUNTERS-1:COUNT_UL_SECTIONS] == '0)
+  else $error("UL_IDLE set with an uplink event not yet counted");
+
+  a_dl_idle_falls :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !dl_idle |=> !dl_idle_status_q)
+  else $error("DL_IDLE not clear in the cycle after the downlink went busy");
+
+  a_ul_idle_falls :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !ul_idle |=> !ul_idle_status_q)
+  else $error("UL_IDLE not clear in the cycle after the uplink went busy");
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter_check
     a_count_step :
