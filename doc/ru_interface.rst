@@ -639,8 +639,13 @@ counters, the expected sequence numbers and the window's persistence
 return to their reset values. An output section being sent is cut off
 without TLAST. Because rst_n is the ARESETn of every port, the slaves of
 the two outputs are reset with the block. An engine fed by the uplink
-output that was not reset with it could meet more lost sections than its
-tag rule allows.
+output must be reset with the RU block, or the uplink descriptor master
+must keep L at 7 or fewer, where L is the number of sections whose
+descriptor the block had accepted (or the master dropped at the reset) and
+whose marked output beat the engine had not yet accepted. A reset of the RU
+block alone makes the engine meet a tag jump of L sections, and its tag
+rule recovers only from a jump of 7 or fewer (Reuss-FHC Interface
+Specification, Section 6.2).
 
 After rst_n is released, a TREADY output can stay low until the first
 rising edge of clk and is high from that edge on (s_axis_pkt_tready only
@@ -757,8 +762,10 @@ The irq output is high while any STATUS bit from 8 to 24 and its
 IRQ_ENABLE bit are both set, one cycle behind them, so it also falls one
 cycle after a clear or an enable write. Every sticky bit is set in the
 cycle in which its counter increments (any source for the per-source
-bits). The idle bits follow the paths one cycle late, so that a read that
-shows a path idle also shows the sticky bits of its last events.
+bits). An idle bit rises two cycles after its path goes idle and falls one
+cycle after the path goes busy. The rise waits the extra cycle so that the
+last events of the path reach their counters and sticky bits first
+(Section 7.3).
 
 DL_IDLE is 1 when no packet is open (a packet whose TLAST has not been
 taken, including a discard), the byte window is empty, and no cut record,
