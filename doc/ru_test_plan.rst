@@ -552,6 +552,7 @@ The register features are listed below.
      - 7.2
      - ``test_ru_idle_reset.test_idle_directed``,
        ``test_ru_idle_reset.test_idle_never_early``,
+       ``test_ru_idle_sweep`` (four tests),
        ``test_ru_ul_errors.test_ul_enable_cleared_with_queue``
      - None
    * - Outputs low in reset, TREADY high from the first edge after it, an
