@@ -641,13 +641,14 @@ counters, the expected sequence numbers and the window's persistence
 return to their reset values. An output section being sent is cut off
 without TLAST. Because rst_n is the ARESETn of every port, the slaves of
 the two outputs are reset with the block. An engine fed by the uplink
-output must be reset with the RU block, or the uplink descriptor master
-must keep L at 7 or fewer, where L is the number of sections whose
-descriptor the block had accepted (or the master dropped at the reset) and
-whose marked output beat the engine had not yet accepted. A reset of the RU
-block alone makes the engine meet a tag jump of L sections, and its tag
-rule recovers only from a jump of 7 or fewer (Reuss-FHC Interface
-Specification, Section 6.2).
+output must be reset with the RU block, or its masters must keep the tag
+jump of a reset of the RU block alone within the engine's tag rule
+(Reuss-FHC Interface Specification, Section 6.2). The first section that
+the block sends after such a reset must carry a tag 0 to 7 ahead of the
+next descriptor that the engine pairs. With tags that run on across the
+reset, this allows at most 7 sections whose uplink descriptor the block had
+accepted, or its master dropped at the reset, and whose marked output beat
+the engine had not yet accepted.
 
 After rst_n is released, a TREADY output can stay low until the first
 rising edge of clk and is high from that edge on (s_axis_pkt_tready only

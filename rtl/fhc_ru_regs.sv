@@ -356,10 +356,10 @@ module fhc_ru_regs
   assign sticky_clear = write_status ? write_ones[STATUS_STICKY_LSB+:STICKY_W] : '0;
   assign sticky_d     = (sticky_q & ~sticky_clear) | sticky_event;
 
-  // A unit can raise its last event in the cycle after it drops busy, and
-  // the event takes two more edges to reach the sticky bits and counters.
-  // The idle bits therefore rise two cycles after their path goes idle, but
-  // fall one cycle after it goes busy.
+  // A unit raises its last event in the cycle it drops busy, and the event
+  // takes two edges to reach the sticky bits and counters. The idle bits
+  // therefore rise two cycles after their path goes idle, but fall one cycle
+  // after it goes busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sticky_q         <= '0;

@@ -19,8 +19,9 @@ RU_RESET_LOW = ("s_axis_uldesc_tready", "s_axis_src_tready", "ul_tvalid")
 ENGINE_RESET_LOW = ("s_axis_desc_tready", "m_axis_egress_tvalid", "ul_tready")
 MASKS = (0x7E, 0x7F, 0x02, 0x10, 0x40, 0x0A, 0x00)
 
-# Engine descriptors sent ahead of the link's marked beats, so that the
-# sections lost to a reset of the RU block stay within the engine's tag rule
+# Engine descriptors sent ahead of the link's marked beats. After a reset of
+# the RU block its master takes up the tags after the last engine descriptor
+# sent, so the engine meets a tag jump of at most LEAD, within its tag rule
 LEAD = 4
 
 
