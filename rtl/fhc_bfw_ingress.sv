@@ -510,6 +510,11 @@ module fhc_bfw_ingress
     desc_push |-> ctrl.enable && !queue_full)
   else $error("descriptor accepted without room or while disabled");
 
+  a_queue_in_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(queue_count) <= DESC_DEPTH_MAX)
+  else $error("more descriptors queued than the tags can pair after a reset");
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !$isunknown(
       {fill_write, fill_done, s_axis_iq_tready, s_axis_desc_tready, evt, busy}

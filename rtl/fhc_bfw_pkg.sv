@@ -61,6 +61,11 @@ package fhc_bfw_pkg;
   localparam int unsigned RESULT_SLOTS = 3;
   localparam int unsigned RSLOT_W = 2;
 
+  // Deepest descriptor queue. A reset loses the queue and the descriptor
+  // waiting on the port, and the tag difference tells a lost descriptor from
+  // a lost section only while that loss is at most half the tag range.
+  localparam int unsigned DESC_DEPTH_MAX = (1 << (TAG_W - 1)) - 1;
+
   // Cycles from a last-layer step's issue to its results in a result slot.
   // Three result slots sustain a pass every six cycles while this is 11 or
   // less.
@@ -85,7 +90,7 @@ package fhc_bfw_pkg;
       max_layers: 16,
       beams: 256,
       prb_limit: 273,
-      desc_depth: 8,
+      desc_depth: 7,
       counter_w: 32,
       enable_reset: 1
   };
@@ -96,7 +101,7 @@ package fhc_bfw_pkg;
       max_layers: 16,
       beams: 256,
       prb_limit: 273,
-      desc_depth: 8,
+      desc_depth: 7,
       counter_w: 32,
       enable_reset: 1
   };

@@ -321,8 +321,8 @@ module fhc_bfw_top
     else $fatal(1, "beam count must be 1 to %0d", BEAM_DEPTH);
     assert (CFG.prb_limit >= 1 && CFG.prb_limit < (1 << PRB_W))
     else $fatal(1, "PRB limit out of range");
-    assert (CFG.desc_depth >= 2)
-    else $fatal(1, "descriptor queue must hold at least two");
+    assert (CFG.desc_depth >= 2 && CFG.desc_depth <= DESC_DEPTH_MAX)
+    else $fatal(1, "descriptor queue depth must be 2 to %0d", DESC_DEPTH_MAX);
     assert (CFG.counter_w >= 2 && CFG.counter_w <= APB_DATA_W)
     else $fatal(1, "counter width must be 2 to %0d", APB_DATA_W);
   end

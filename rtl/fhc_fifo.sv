@@ -88,9 +88,13 @@ module fhc_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("pop from an empty FIFO");
 
+  // At a depth of 2**n - 1 the count cannot leave its range, and the check
+  // is constant.
+  // verilator lint_off CMPCONST
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= FULL_COUNT)
   else $error("FIFO count out of range");
+  // verilator lint_on CMPCONST
 
   a_pointers_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
