@@ -31,7 +31,7 @@ class BfwConfig:
     max_layers: int = 16
     beams: int = 256
     prb_limit: int = 273
-    desc_depth: int = 8
+    desc_depth: int = 7
     counter_w: int = 32
     enable_reset: int = 1
 

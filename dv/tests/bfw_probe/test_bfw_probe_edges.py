@@ -36,8 +36,8 @@ def accepted(source, item):
 async def test_full_queues_held_output(dut):
     """With the output held, a 3-PRB section of 16 layers fills the three
     result slots and both PRB slots, and the next descriptors fill the
-    queue. The queue then holds exactly eight, no further sample beat or
-    descriptor is taken, and after the release every section matches the
+    queue. The queue then holds its configured depth, no further sample beat
+    or descriptor is taken, and after the release every section matches the
     model: PRB limit edges (start + count 273 valid, 274 invalid), L = 1,
     full-scale saturation at S = 0 and full-scale samples at S = 15."""
     env, rows = await start(dut, seed=71)
