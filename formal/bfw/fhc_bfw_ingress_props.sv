@@ -176,6 +176,9 @@ module fhc_bfw_ingress_props
   assert property (@(posedge clk)
     !rst_n || !fill_done || (fill_job.layers != '0 && 32'(fill_job.layers) <= MAX_LAYERS));
 
+  a_queue_bound :
+  assert property (@(posedge clk) !rst_n || 32'(u_ingress.queue_count) <= DESC_DEPTH_MAX);
+
   // ===========================================================================
   // Covers
   // ===========================================================================
