@@ -70,7 +70,8 @@ irq        out    1      Level interrupt, OR of enabled sticky event bits
 -----------------------
 
 One descriptor is sent for each section, in the same order as the sections.
-Up to eight descriptors are queued. Section 3 gives the layout.
+The queue holds desc_depth descriptors (Section 10). Section 3 gives the
+layout.
 
 ====================  =====  =====  ==========================================
 Signal                Dir    Width  Description
@@ -439,11 +440,19 @@ d             Outcome
               to TLAST or the next marked beat, counted as an orphan section
 ============  ===============================================================
 
-Descriptors with layers or count 0 are dropped before this comparison. A
-lost marked beat or a reset that discards queued descriptors therefore
-loses only the sections concerned, while the descriptor source runs at most
-8 sections ahead of the sample source and at most 7 consecutive sections
-are lost.
+Descriptors with layers or count 0 are dropped before this comparison.
+
+A reset discards the queued descriptors, and the master may also drop the
+descriptor that it was offering. With the queue depth within its limit
+(Section 10), a reset loses at most eight descriptors whose sections have
+not started. For any master that follows TREADY, every section after a reset
+therefore meets its own descriptor or is discarded as an orphan section, and
+the block does not stall.
+
+Lost marked beats are recovered through orphan descriptors as long as at
+most 7 consecutive sections are lost. After eight or more, later sections
+are discarded as orphan sections or paired with a descriptor of another
+section.
 
 8 Reset
 =======
@@ -625,7 +634,9 @@ antennas       64         Multiple of 8, up to 255. Sets the output width
 max_layers     16         1 to 16. Descriptors with more layers are invalid
 beams          256        1 to 256. Beam IDs at or above it are refused
 prb_limit      273        Largest start_prb + prb_count
-desc_depth     8          Descriptor queue depth, at least 2
+desc_depth     7          Descriptor queue depth, 2 to 7. The upper limit,
+                          2**(tag width - 1) - 1, keeps the tags able to
+                          pair every section after a reset (Section 7.2)
 counter_w      32         Counter width, 2 to 32. Only tests change it
 enable_reset   1          Reset value of CTRL.ENABLE
 =============  =========  ===================================================
