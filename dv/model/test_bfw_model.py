@@ -296,6 +296,28 @@ def test_marked_beat_waits_for_descriptor():
     assert not ingress.waiting and len(ingress.jobs) == 1
 
 
+@pytest.mark.parametrize("lost", [7, 8, 9])
+def test_descriptors_lost_in_reset(lost):
+    """Epoch after a reset that lost the descriptors of sections 1 to lost,
+    the sample source resuming at section 1. Up to 8 lost sections are
+    orphans; with 9 the tag distance is 7 and every section meets the
+    descriptor 16 sections after its own."""
+    descs = [Descriptor(tag=t % 16, layers=1, prb_count=1, section_id=t) for t in range(40)]
+    ingress = Ingress(DEFAULT)
+    for desc in descs[lost + 1:]:
+        ingress.push_descriptor(desc.pack())
+    for index, desc in enumerate(descs[1:24]):
+        for tdata, tuser, tlast in section_beats(desc, seed=index):
+            ingress.push_beat(tdata, tuser, tlast)
+    paired = [job.section_id for job in ingress.jobs]
+    if lost <= 8:
+        assert ingress.counts["orphan_sec"] == lost and ingress.counts["orphan_desc"] == 0
+        assert paired == list(range(lost + 1, 24))
+    else:
+        assert ingress.counts["orphan_sec"] == 0 and ingress.counts["orphan_desc"] == 7
+        assert paired == list(range(17, 40))
+
+
 # =============================================================================
 # Weights and table
 # =============================================================================
