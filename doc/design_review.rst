@@ -505,6 +505,25 @@ below.
      - Every applicator suite; ``bfw_table/test_bfw_table_race.py``:
        ``test_rewrite_every_prb_l16``, ``test_rewrite_every_prb_l1`` and
        their backpressure variants; ``bfw_small/test_bfw_small_rewrite.py``
+   * - BD-6
+     - The descriptor port accepted while its 8-deep queue had room. With
+       the queue full and a ninth descriptor waiting on the port, a reset
+       and a master that dropped that descriptor lost nine descriptors.
+       The tag distance of the next section was then 7, every later
+       section was paired with the descriptor 16 sections on, and the
+       sample port hung at the end. Ten descriptors queued up front and a
+       reset in mid-traffic did the same. The window stated for the
+       descriptor source (8 sections ahead) was not enforced by the port.
+     - High
+     - The queue holds 7 in every shipped configuration, and elaboration
+       refuses a depth above 2**(tag width - 1) - 1. A reset then loses
+       at most eight descriptors whether the master offers its waiting
+       descriptor again or drops it, so every later section meets its own
+       descriptor or is discarded as an orphan section.
+     - ``bfw_top/test_bfw_reset_window.py``: ``test_reset_full_queue_again``,
+       ``test_reset_full_queue_drop``, ``test_reset_full_queue_front``;
+       ``formal/bfw`` task ingress (queue bound);
+       ``bfw_probe/test_bfw_probe_edges.py``: ``test_full_queues_held_output``
 
 7 RU decompressor and uplink combiner
 =====================================
@@ -773,3 +792,29 @@ The cases found while the RU block was hardened are listed below.
      - A short unit test with a phase limit of 4,000 cycles kills both in
        about a second.
      - ``ru_unit/unpack/test_ru_unpack_quick.py``; ``make mutants``
+   * - RD-9
+     - STATUS read a path idle one cycle before the sticky bit of the
+       event that ended its work. A one-beat packet with a header cut to
+       3 bytes, accepted in cycle T, read DL_IDLE 1 with BAD_HEADER 0 at
+       T + 5. The same held at T + 6 for a count-0 header, at T + 5 for
+       TKEEP not contiguous before the header, and at T + 5 with UL_IDLE
+       and UL_INVALID for an uplink descriptor of shift 3. The idle bits
+       passed one flop and the events two, and the units drop busy in the
+       cycle they raise their last event.
+     - Medium
+     - A second idle stage delays only the rise. An idle bit rises two
+       cycles after its path goes idle and still falls one cycle after it
+       goes busy. Assertions tie each idle bit to the event register.
+     - ``ru_regs/test_ru_idle_sweep.py``: reads at T + 0 to T + 14 for
+       each of the four cases
+   * - RD-10
+     - After a reset of the RU block alone, an engine fed by the uplink
+       output meets a tag jump of as many sections as the block had
+       accepted and not yet started on the link. The specification only
+       warned that this could exceed the engine's tag rule.
+     - Low
+     - Section 6 states what the integrator must do: reset the engine
+       with the RU block, or keep the tag of the first section after the
+       reset 0 to 7 ahead of the engine's next paired descriptor.
+     - ``ru_sys_ul/test_ru_sys_ul.py``: ``test_sys_ru_reset_in_section``,
+       whose masters keep that rule
