@@ -181,6 +181,16 @@ was reached. Test names are given as module and function.
      - 7.1, 8
      - ``test_bfw_reset.test_reset_in_traffic``, ``test_bfw_small.test_small_random``
      - ``c_unmarked``
+   * - Reset with the descriptor queue full and the pending descriptor
+       offered again or dropped, or ten descriptors queued up front: every
+       later section meets its own descriptor or is an orphan section, no
+       more sections discarded than descriptors lost, drain within 150
+       cycles, and at most 7 descriptors taken beyond the started sections
+     - 7.2, 8, 10
+     - ``test_bfw_reset_window.test_reset_full_queue_again``,
+       ``test_bfw_reset_window.test_reset_full_queue_drop``,
+       ``test_bfw_reset_window.test_reset_full_queue_front``
+     - ``c_reset_in_traffic``, ``c_orphan_section``, ``c_desc_stalled``
    * - Unmapped addresses answered with PSLVERR, interrupt from an enabled
        sticky bit
      - 2.6, 9.2
