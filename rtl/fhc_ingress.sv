@@ -52,10 +52,25 @@ module fhc_ingress
   localparam int unsigned QAM_MIN    = 1;
   localparam int unsigned QAM_MAX    = 5;
   localparam int unsigned DESC_CNT_W = $clog2(CFG.desc_fifo_depth + 1);
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned HELD_W     = DESC_CNT_W + 1;
+  localparam int unsigned HELD_LIMIT = 2 ** (IQ_TAG_W - 1) - 1;
 
   localparam logic [SUM_W-1:0]   EGRESS_DEPTH = SUM_W'(CFG.egress_fifo_depth);
   localparam logic [LIMIT_W-1:0] PRB_LIMIT    = LIMIT_W'(CFG.prb_limit);
   // verilog_format: on
+
+  // A reset discards every descriptor held here, and the master may drop one
+  // more. The tag rule recovers only while that stays within half the tag
+  // space, so the queue and the skid together must not exceed HELD_LIMIT.
+  if (CFG.desc_fifo_depth + SKID_DEPTH > HELD_LIMIT) begin : g_window_check
+    $error(
+        "descriptor queue of %0d and skid of %0d exceed the tag window of %0d",
+        CFG.desc_fifo_depth,
+        SKID_DEPTH,
+        HELD_LIMIT
+    );
+  end
 
   typedef struct packed {
     logic                 last;
@@ -485,6 +500,18 @@ module fhc_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_q == ST_SECTION || state_q == ST_FILL) |-> prbs_left_q != '0)
   else $error("open section without PRBs left");
+
+  // From the first edge after reset the skid's ready is low exactly while its
+  // spare entry is full, so a held head with ready low counts as two.
+  logic              desc_spare;
+  logic [HELD_W-1:0] desc_held;
+
+  assign desc_spare = desc_in_valid & ~s_axis_desc_tready;
+  assign desc_held  = HELD_W'(queue_count) + HELD_W'(desc_in_valid) + HELD_W'(desc_spare);
+
+  a_desc_window :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_held <= HELD_W'(HELD_LIMIT))
+  else $error("more descriptors held than the tag window allows");
 
 `ifdef FHC_ASSUME_AXI_INPUTS
   a_iq_stable :

@@ -85,7 +85,7 @@ package fhc_pkg;
 
   localparam fhc_cfg_t FHC_CFG_DEFAULT = '{
       prb_limit: 273,
-      desc_fifo_depth: 8,
+      desc_fifo_depth: 5,
       egress_fifo_depth: 64,
       flush_timeout_reset: 8,
       budget_reset: 12,
