@@ -93,11 +93,17 @@ async def test_prb_range_and_qam_edges(dut):
 # Descriptor queue
 # =============================================================================
 
+# Descriptors the port takes ahead of their samples: fewer than half the tag
+# space, so a reset that discards them all keeps the tag rule recovering
+DESC_AHEAD = fhc_model.TAG_MODULO // 2 - 1
+
+
 @cocotb.test(**watchdog(20_000))
-async def test_ten_descriptors_ahead(dut):
-    """Ten descriptors accepted before any sample fills the queue and the
-    descriptor skid buffer. Count-0 descriptors sit between them, so a count-0
-    head is dropped while a marked beat waits for it."""
+async def test_descriptors_ahead(dut):
+    """Ten descriptors offered before any sample: the queue and the descriptor
+    skid buffer take seven and TREADY stays low. Count-0 descriptors sit
+    between them, so a count-0 head is dropped while a marked beat waits for
+    it."""
     env, checker = await start(dut, 20_000)
     rng = np.random.default_rng(9003)
     maker = SectionMaker()
@@ -106,9 +112,11 @@ async def test_ten_descriptors_ahead(dut):
                 for index in range(10)]
     for section in sections:
         env.desc.push(section.desc_item())
-    await env.wait_for(lambda: len(env.desc.accepted) >= 10, 500, "ten descriptors")
+    await env.wait_for(lambda: len(env.desc.accepted) >= DESC_AHEAD, 500, "descriptors ahead")
     await env.cycles(20)
-    assert len(env.desc.accepted) == 10, f"{len(env.desc.accepted)} descriptors taken"
+    assert len(env.desc.accepted) == DESC_AHEAD, (
+        f"{len(env.desc.accepted)} descriptors taken, expected {DESC_AHEAD}")
+    assert int(dut.s_axis_desc_tready.value) == 0, "descriptor TREADY high with the port full"
 
     zeros = [maker.make(3, [], prb_count=0, tag=(maker.tag + 9) % 16) for _ in range(3)]
     for section in sections:

@@ -173,7 +173,11 @@ async def test_software_reset_sequence(dut):
     cases = []
 
     env.send_all(mixed_sections(maker, rng, 14))
-    await env.wait_for(lambda: len(env.iq.accepted) >= 60, 2000, "traffic")
+    # The descriptor port holds 7, so the last descriptors are taken only
+    # once the first sections have started. A marked beat left without its
+    # descriptor would keep IDLE at 0.
+    await env.wait_for(lambda: len(env.iq.accepted) >= 60 and env.desc.empty, 2000,
+                       "traffic with every descriptor taken")
     env.desc.paused = True
     await env.wait_for(lambda: env.desc.current is None
                        and len(marked_accepted(env, 0)) == len(env.desc.accepted),
