@@ -67,7 +67,10 @@ and lets the ingress pair each section with its own descriptor (Section
 -----------------------
 
 One descriptor is sent for each section, in the same order as the sections.
-Descriptors may arrive ahead of their sections; up to 8 are queued.
+Descriptors may arrive ahead of their sections. The ingress holds up to 7
+descriptors that are not yet paired or dropped, 5 in the descriptor queue
+and 2 in the input buffer, and s_axis_desc_tready is low while all 7 are
+held.
 
 ====================  =====  =====  ==========================================
 Signal                Dir    Width  Description
@@ -426,13 +429,20 @@ d             Outcome
 ============  ===============================================================
 
 Count-0 descriptors are dropped before this comparison. As a result a lost
-marked beat or a reset that discards queued descriptors loses only the
-sections concerned; all later sections meet their own descriptors. This
-holds while the descriptor source runs at most 8 sections ahead of the
-sample source and at most 7 consecutive sections are lost. The ingress can
-accept up to 10 descriptors ahead of their samples (8 queued and 2 in the
-input buffer), so a source that uses all of them can lose more sections
-after a reset than those whose descriptors were discarded.
+marked beat or a reset that discards held descriptors loses only the
+sections concerned, and every later section meets its own descriptor. A
+reset discards at most the 7 descriptors that the ingress holds (Section
+2.3), and a master that drops the descriptor it was offering at the reset
+loses one more. With at most 8 descriptors lost, the marked beats after the
+reset meet d of 0 or of 8 to 15, and only the sections of the lost
+descriptors are discarded as orphan sections. This holds by construction
+for any descriptor master that follows TREADY, whether it offers its
+pending descriptor again or drops it.
+
+The remaining limit is on lost marked beats. At most 7 consecutive sections
+may lose their marked beats. After 8 in a row the next marked beat meets
+d = 8, its section is discarded as an orphan section, and later sections
+are no longer paired with their own descriptors.
 
 6.3 Reset
 ---------
