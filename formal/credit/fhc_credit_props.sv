@@ -678,10 +678,15 @@ module fhc_credit_props
     !rst_n || !state[1] || (u_ingress.prbs_left_q != '0
     && u_ingress.last_prb_q == (u_ingress.prbs_left_q == PRB_W'(1))));
 
+  // The queue depth need not be a power of two, so the pointers are bounded
+  // and the pointer difference is offset by twice the depth, which keeps it
+  // from wrapping before the modulo
   l_desc_queue :
   assert property (@(posedge clk)
     !rst_n || (32'(u_ingress.u_desc_queue.count_q) <= DESC_DEPTH && desc_flags_ok
-    && (32'(u_ingress.u_desc_queue.write_ptr_q) + DESC_DEPTH
+    && 32'(u_ingress.u_desc_queue.write_ptr_q) < DESC_DEPTH
+    && 32'(u_ingress.u_desc_queue.read_ptr_q) < DESC_DEPTH
+    && (32'(u_ingress.u_desc_queue.write_ptr_q) + 2 * DESC_DEPTH
         - 32'(u_ingress.u_desc_queue.read_ptr_q) - 32'(u_ingress.u_desc_queue.count_q))
        % DESC_DEPTH == 0));
 
