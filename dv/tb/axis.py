@@ -65,8 +65,10 @@ class _Source:
         self.current = None
         self.idle_left = None
         self.paused = False
+        self.reoffer = False
         self.accepted = []
         self.stalls = []
+        self.on_bus_at_reset = []
 
     def push(self, item):
         self.queue.append(item)
@@ -85,7 +87,12 @@ class _Source:
         self.idle_left = None
 
     def abandon(self):
-        """Drops only the item on the bus; the master resumes with the queue."""
+        """Drops only the item on the bus; the master resumes with the queue.
+        With reoffer set, that item goes back to the head of the queue and is
+        offered again after the release."""
+        self.on_bus_at_reset.append(self.current)
+        if self.reoffer and self.current is not None:
+            self.queue.appendleft(self.current)
         self.current = None
         self.idle_left = None
 
