@@ -716,6 +716,31 @@ def test_engine_reset_with_queued_descriptors(rng):
     assert engine.packets[0].epoch == 1 and len(engine.all_packets) == 2
 
 
+@pytest.mark.parametrize("lost", range(1, 11))
+def test_engine_reset_window(rng, lost):
+    """Sections whose descriptors a reset discarded: up to 8 lost descriptors
+    lose only their own sections, while 9 or more make the first marked beat
+    drop the later descriptors as orphans."""
+    engine = Engine()
+    engine.push_descriptor(make_desc(0, 1, 4).pack())
+    engine.reset()
+    total = lost + 4
+    descs = [make_desc(n % 16, 1, (5 + n) % 16, start_prb=n) for n in range(total)]
+    sections = [[gaussian_prb(rng, 500.0)] for _ in range(total)]
+    for desc in descs[lost:]:
+        engine.push_descriptor(desc.pack())
+    for desc, prbs in zip(descs, sections):
+        send(engine, prbs, desc.tag)
+
+    if lost <= 8:
+        assert [p.data for p in engine.packets] == [
+            expected(descs[n], 0, sections[n]) for n in range(lost, total)]
+        errors_only(engine, orphan_sec=lost)
+    else:
+        assert engine.packets == [] and engine.waiting_beats() == 2 * total
+        errors_only(engine, orphan_desc=4)
+
+
 def test_engine_global_enable(rng):
     engine = Engine()
     first, second = make_desc(0, 2, 0), make_desc(0, 1, 1)
