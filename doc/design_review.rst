@@ -155,15 +155,27 @@ The cases found while the design was built and integrated are listed below.
      - Fix
      - Test or run
    * - DD-1
-     - The ingress accepts up to 10 descriptors ahead of their samples
-       (8 queued and 2 in the input buffer). A reset that drops more than 8
-       of them puts the tag distance of the next section in the range
-       1 to 7, so its own descriptors are dropped as orphans.
-     - Low
-     - None in the design. The specification states that the tag rule
-       recovers while the descriptor source runs at most 8 sections ahead.
-     - ``top_regs/test_idle_reset.py``: ``test_resume_after_reset`` within
-       the window
+     - The ingress accepted up to 10 descriptors ahead of their samples
+       (8 queued and 2 in the input buffer). With both masters following
+       TREADY, egress backpressure filled the FIFO and the descriptor
+       port, and a reset then discarded 10 descriptors, 11 when the
+       master dropped the one on its port. The next marked beat met a tag
+       distance of 5 to 7, so descriptors were dropped as orphans until
+       every later section was paired with the descriptor 16 sections on,
+       and the sample port hung at the end waiting for descriptors
+       already used. The first specification only limited the descriptor
+       source to 8 sections ahead, which the port did not enforce.
+     - High
+     - The descriptor queue holds 5, so the queue and the input buffer
+       hold at most 7, the limit 2**(tag width - 1) - 1 that elaboration
+       checks. A reset then loses at most 8 descriptors, with the one a
+       master may drop, and every later section meets its own descriptor
+       or is discarded as an orphan section (Sections 2.3 and 6.2).
+     - ``top/test_reset_window.py``: ``test_reset_window_reoffer_a`` to
+       ``_c``, ``test_reset_window_drop_a`` to ``_c``;
+       ``top/test_review.py``: ``test_descriptors_ahead``;
+       ``top_regs/test_idle_reset.py``: ``test_resume_after_reset``;
+       ``make formal`` credit proofs at the queue depth of 5
    * - DD-2
      - With CTRL.ENABLE clear, the input skid buffer takes the waiting
        marked beat and one more before TREADY drops, where the first
@@ -217,11 +229,13 @@ The cases found while the design was built and integrated are listed below.
        its event, so the register test skipped any read in the cycle after
        an event.
      - Low
-     - Section 7.3 gives the first cycle that includes the event: the
-       third after the PRB's check result for a statistics counter, and
-       the second after the ingress acts on the cause for an error
-       counter, which is the third after the port transfer when the
-       ingress acts at once.
+     - Section 7.3 gives the first cycle that includes the event in port
+       terms: A + 21 for a statistics counter, with A the cycle in which
+       the ingress acts on or produces the PRB's beat B, and A + 2 for an
+       error counter, with A the cycle in which the ingress acts on the
+       cause. That is the third cycle after the check result for a
+       statistics counter, and the third after the port transfer for an
+       error counter when the ingress acts at once.
      - ``top_regs/test_registers.py``: ``test_counter_read_timing``; the
        statistics read checker bound into every ``top_regs`` test
 
