@@ -63,6 +63,12 @@ exercise it.
    * - Reset with traffic in flight
      - top, top_regs
      - ``test_framing``, ``test_idle_reset``
+   * - Reset of two cycles with the egress FIFO and the descriptor port
+       full, the pending descriptor offered again or dropped: own
+       descriptor or orphan section for every later section, drain within
+       117 cycles, at most 7 descriptors held
+     - top
+     - ``test_reset_window``
    * - Register map, strobes, counters and interrupt
      - top_regs, unit
      - ``test_registers``, ``test_stats``, ``unit/regs``
