@@ -68,7 +68,22 @@ module fhc_fifo #(
     end
   end
 
-  assign head  = slots_q[read_ptr_q];
+  // Below a power of two, a pointer past the last slot cannot follow a reset
+  // but reads slot 0 rather than X, so a netlist proof that starts from any
+  // state sees one defined read function.
+  if (DEPTH == 2 ** PTR_W) begin : g_read_full
+    assign head = slots_q[read_ptr_q];
+  end else begin : g_read_partial
+    always_comb begin
+      head = slots_q[0];
+      for (int unsigned s = 1; s < DEPTH; s++) begin
+        if (read_ptr_q == PTR_W'(s)) begin
+          head = slots_q[s];
+        end
+      end
+    end
+  end
+
   assign full  = (count_q == FULL_COUNT);
   assign empty = (count_q == '0);
   assign count = count_q;
