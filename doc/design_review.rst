@@ -238,6 +238,18 @@ The cases found while the design was built and integrated are listed below.
        error counter when the ingress acts at once.
      - ``top_regs/test_registers.py``: ``test_counter_read_timing``; the
        statistics read checker bound into every ``top_regs`` test
+   * - DD-8
+     - With the descriptor queues at depths of 5 and 7, a queue pointer
+       past the last slot read X in the RTL and a defined value in the
+       netlist. Such a pointer cannot follow a reset, but the netlist
+       proofs start from any state, so the proofs of the ingress, the
+       engine top and the applicator's layout ended with no answer.
+     - Low
+     - The FIFO reads slot 0 for a pointer past the last slot when its
+       depth is below a power of two. Depths that are a power of two keep
+       the plain indexed read.
+     - ``make pnr`` (``fhc_ingress``), ``make pnr-top``, ``make pnr-bfw``:
+       netlist proved equal to the RTL
 
 5 Transmit-window scheduler
 ===========================
