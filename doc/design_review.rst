@@ -192,7 +192,7 @@ The cases found while the design was built and integrated are listed below.
      - Medium
      - The reciprocal multiply is split into two partial products summed in
        the next stage, and the multiply by the step moved one stage later.
-     - ``make synth``: worst setup slack +139.0 ps before layout
+     - ``make synth``: worst setup slack +36.7 ps before layout
    * - DD-4
      - Started from unknown values, the netlist kept egress TKEEP and TLAST
        unknown after reset until the first egress beat, because the output
