@@ -449,14 +449,18 @@ Descriptors with layers or count 0 are dropped before this comparison.
 A reset discards the queued descriptors, and the master may also drop the
 descriptor that it was offering. With the queue depth within its limit
 (Section 10), a reset loses at most eight descriptors whose sections have
-not started. For any master that follows TREADY, every section after a reset
-therefore meets its own descriptor or is discarded as an orphan section, and
-the block does not stall.
+not started. Unless descriptors were lost just before the reset, every
+section after it therefore meets its own descriptor or is discarded as an
+orphan section for any master that follows TREADY, and the block does not
+stall.
 
 Lost marked beats are recovered through orphan descriptors as long as at
-most 7 consecutive sections are lost. After eight or more, later sections
-are discarded as orphan sections or paired with a descriptor of another
-section.
+most 7 consecutive sections lose theirs. After eight or more, later
+sections are discarded as orphan sections or paired with a descriptor of
+another section. Lost descriptors are recovered through orphan sections as
+long as at most 8 consecutive sections lose theirs, counting those that a
+reset discards. After nine or more, later sections are no longer paired
+with their own descriptors.
 
 8 Reset
 =======
@@ -640,8 +644,9 @@ max_layers     16         1 to 16. Descriptors with more layers are invalid
 beams          256        1 to 256. Beam IDs at or above it are refused
 prb_limit      273        Largest start_prb + prb_count
 desc_depth     7          Descriptor queue depth, 2 to 7. The upper limit,
-                          2**(tag width - 1) - 1, keeps the tags able to
-                          pair every section after a reset (Section 7.2)
+                          2**(tag width - 1) - 1, keeps a reset alone
+                          within the limit of 8 lost descriptors
+                          (Section 7.2)
 counter_w      32         Counter width, 2 to 32. Only tests change it
 enable_reset   1          Reset value of CTRL.ENABLE
 =============  =========  ===================================================

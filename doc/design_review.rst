@@ -170,7 +170,10 @@ The cases found while the design was built and integrated are listed below.
        hold at most 7, the limit 2**(tag width - 1) - 1 that elaboration
        checks. A reset then loses at most 8 descriptors, with the one a
        master may drop, and every later section meets its own descriptor
-       or is discarded as an orphan section (Sections 2.3 and 6.2).
+       or is discarded as an orphan section (Sections 2.3 and 6.2). The
+       single tag limit kept after the queue change covered only lost
+       marked beats, so Section 6.2 now also states the limit on lost
+       descriptors (8 in a row, counting those a reset discards).
      - ``top/test_reset_window.py``: ``test_reset_window_reoffer_a`` to
        ``_c``, ``test_reset_window_drop_a`` to ``_c``;
        ``top/test_review.py``: ``test_descriptors_ahead``;
@@ -545,7 +548,10 @@ below.
        refuses a depth above 2**(tag width - 1) - 1. A reset then loses
        at most eight descriptors whether the master offers its waiting
        descriptor again or drops it, so every later section meets its own
-       descriptor or is discarded as an orphan section.
+       descriptor or is discarded as an orphan section. The single tag
+       limit kept after the queue change covered only lost marked beats,
+       so Section 7.2 now also states the limit on lost descriptors (8 in
+       a row, counting those a reset discards).
      - ``bfw_top/test_bfw_reset_window.py``: ``test_reset_full_queue_again``,
        ``test_reset_full_queue_drop``, ``test_reset_full_queue_front``;
        ``formal/bfw`` task ingress (queue bound);

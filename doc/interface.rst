@@ -435,20 +435,21 @@ d             Outcome
               to TLAST or the next marked beat, counted as an orphan section
 ============  ===============================================================
 
-Count-0 descriptors are dropped before this comparison. As a result a lost
-marked beat or a reset that discards held descriptors loses only the
-sections concerned, and every later section meets its own descriptor. A
-reset discards at most the 7 descriptors that the ingress holds (Section
-2.3), and a master that drops the descriptor it was offering at the reset
-loses one more. With at most 8 descriptors lost, the marked beats after the
-reset meet d of 0 or of 8 to 15, and only the sections of the lost
-descriptors are discarded as orphan sections. This holds by construction
-for any descriptor master that follows TREADY, whether it offers its
-pending descriptor again or drops it.
+Count-0 descriptors are dropped before this comparison. Within the limits
+below, a lost marked beat, a lost descriptor or a reset that discards held
+descriptors loses only the sections concerned, and every later section meets
+its own descriptor. A reset discards at most the 7 descriptors that the
+ingress holds (Section 2.3), and a master that drops the descriptor it was
+offering at the reset loses one more. A reset alone thus loses at most 8
+descriptors for any descriptor master that follows TREADY, whether it offers
+its pending descriptor again or drops it.
 
-The remaining limit is on lost marked beats. At most 7 consecutive sections
-may lose their marked beats. After 8 in a row the next marked beat meets
-d = 8, its section is discarded as an orphan section, and later sections
+At most 7 consecutive sections may lose their marked beats, and at most 8
+consecutive sections may lose their descriptors, counting those that a
+reset discards. After 8 lost marked beats in a row the next marked beat
+meets d = 8, its section is discarded as an orphan section, and later
+sections are no longer paired with their own descriptors. After 9 lost
+descriptors in a row the next marked beat meets d = 7, and later sections
 are no longer paired with their own descriptors.
 
 6.3 Reset
