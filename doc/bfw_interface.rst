@@ -449,9 +449,9 @@ Descriptors with layers or count 0 are dropped before this comparison.
 A reset discards the queued descriptors, and the master may also drop the
 descriptor that it was offering. With the queue depth within its limit
 (Section 10), a reset loses at most eight descriptors whose sections have
-not started. Unless descriptors were lost just before the reset, every
-section after it therefore meets its own descriptor or is discarded as an
-orphan section for any master that follows TREADY, and the block does not
+not started. For any master that follows TREADY, and unless descriptors
+were lost just before the reset, every section after it therefore meets its
+own descriptor or is discarded as an orphan section, and the block does not
 stall.
 
 Lost marked beats are recovered through orphan descriptors as long as at
@@ -460,7 +460,9 @@ sections are discarded as orphan sections or paired with a descriptor of
 another section. Lost descriptors are recovered through orphan sections as
 long as at most 8 consecutive sections lose theirs, counting those that a
 reset discards. After nine or more, later sections are no longer paired
-with their own descriptors.
+with their own descriptors. A section whose marked beat has already met one
+of the later descriptors, before that descriptor was lost, was discarded
+then as an orphan section and does not count towards the run.
 
 8 Reset
 =======

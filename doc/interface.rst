@@ -450,7 +450,10 @@ reset discards. After 8 lost marked beats in a row the next marked beat
 meets d = 8, its section is discarded as an orphan section, and later
 sections are no longer paired with their own descriptors. After 9 lost
 descriptors in a row the next marked beat meets d = 7, and later sections
-are no longer paired with their own descriptors.
+are no longer paired with their own descriptors. A section whose marked beat
+has already met one of the later descriptors, before that descriptor was
+lost, was discarded then as an orphan section and does not count towards the
+run.
 
 6.3 Reset
 ---------
